@@ -1,0 +1,149 @@
+Code design
+===========
+
+The puncturing table and the interleaver constants are chosen by
+``scripts/code_design.py``. It writes the code package
+(``rtl/pkg/enm_code_pkg.sv``), the C header of the reference model
+(``dv/model/enm_code_tables.h``), the code tables of the interface
+specification and the tables of this section. The search is deterministic and
+takes about 15 seconds on eight cores. Its inner loops are in
+``scripts/code_search.c``, which the script compiles with ``-O2`` into the
+build folder.
+
+.. code-block:: sh
+
+   python3 scripts/code_design.py            # search and rewrite the outputs
+   python3 scripts/code_design.py --check    # exit 1 unless the outputs match
+
+Puncturing search
+-----------------
+
+Every cumulative code is a time-varying code of period 8 on the 64-state
+trellis of the mother code. The script evaluates it on the period-expanded
+graph of 512 nodes (state and step modulo 8):
+
+* It is catastrophic when the graph has a cycle of zero output weight other
+  than the zero-input loop at state 0. Such a cycle is found by removing,
+  until none is left, every node without a zero-weight successor.
+* Its free distance is the least output weight of a path that leaves state 0
+  with input one and first returns to state 0, over all 8 starting phases.
+* Its weight spectrum A(w) counts those error events of weight w, summed over
+  the 8 starting phases, and B(w) is their total input weight. A(w) divided by
+  8 is the usual per-phase figure.
+
+Increment 0 is chosen first, from every set of 10 of the 24 pattern
+positions. A rotation by whole steps only moves the starting phase, so one
+mask of each rotation class is tried. Each later increment is then chosen from
+the positions still free, given the earlier increments. Among the
+non-catastrophic choices the script keeps those of the highest free distance
+and ranks them by A(d), A(d + 1) and A(d + 2) in turn, then by B(d) to B(d + 2),
+then by the smallest position mask.
+
+The increments are disjoint and nested, so a lower rate only adds output
+weight to every path. Free distance therefore cannot fall as the rate drops and
+no lower rate can be catastrophic. The script still checks both at every rate
+and fails when either is violated.
+
+.. begin distance table (written by scripts/code_design.py)
+
+.. list-table:: Free distance and weight spectrum per cumulative rate
+   :header-rows: 1
+
+   * - Rate
+     - Increments
+     - Free distance
+     - A(d)
+     - A(d + 1)
+     - A(d + 2)
+     - B(d)
+     - B(d + 1)
+     - B(d + 2)
+   * - 4/5
+     - 0
+     - 4
+     - 2
+     - 59
+     - 372
+     - 7
+     - 398
+     - 3677
+   * - 2/3
+     - 0 to 1
+     - 6
+     - 39
+     - 0
+     - 464
+     - 168
+     - 0
+     - 3418
+   * - 1/2
+     - 0 to 2
+     - 9
+     - 10
+     - 46
+     - 77
+     - 30
+     - 144
+     - 334
+   * - 2/5
+     - 0 to 3
+     - 11
+     - 2
+     - 19
+     - 48
+     - 6
+     - 52
+     - 179
+   * - 1/3
+     - 0 to 4
+     - 15
+     - 24
+     - 24
+     - 48
+     - 56
+     - 64
+     - 176
+
+.. list-table:: Interleaver spread and collisions
+   :header-rows: 1
+
+   * - Increment
+     - Spread over 16
+     - Collisions
+   * - 0
+     - 77
+     - 0
+   * - 1
+     - 15
+     - 0
+   * - 2
+     - 30
+     - 2
+   * - 3
+     - 30
+     - 2
+   * - 4
+     - 31
+     - 0
+
+.. end distance table
+
+Interleaver choice
+------------------
+
+Increment :math:`k` is interleaved by
+:math:`\pi_k(i) = (b_k + a_k i) \bmod N_k`, which needs only a counter, an
+adder and a compare per element. Impulse bursts erase consecutive transmitted
+elements, so the step :math:`a_k` is chosen for burst spreading. The primary
+criterion is the spread, the least :math:`|\pi_k(i) - \pi_k(i')|` over
+:math:`0 < |i - i'| \le 16`, which is largest. Ties are broken by the same
+spread of the inverse permutation, then by the spread over
+:math:`|i - i'| \le 32`, then by the smallest step.
+
+The offset does not change the spread. It is used to keep bursts that hit the
+same transmitted index in two transmissions apart on the trellis. Offset
+:math:`b_0` is zero, and each later :math:`b_k` minimizes the collisions, the
+number of indices :math:`i` at which element :math:`i` of increment :math:`k`
+and element :math:`i` of an earlier increment lie within 6 trellis steps of
+each other. Ties take the smallest offset. The erasure target of the error-rate
+measurement is the final judge of both constants.
