@@ -1,0 +1,79 @@
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+RTL_LIST := rtl/enm_harq.f
+TB_LIST := dv/tb/enm_tb.f
+MACRO_MODELS := $(sort $(wildcard dv/macro_models/*.sv))
+MACRO_MODELS_CAT := $(BUILD)/elab/macro_models.sv
+LINT_SRCS := -F $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
+
+include tools/tools.mk
+
+.DEFAULT_GOAL := all
+
+ci: lint elab test mutants-ci
+
+.PHONY: all ci lint lint-verilator lint-slang elab test test-models test-top model ber tables-check clean
+
+all: lint elab test
+
+# lint: both readers on the shipped build
+lint: lint-verilator lint-slang tables-check
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module enm_harq_top -Wno-MULTITOP \
+		$(LINT_SRCS) rtl/lint/enm_waivers.vlt
+
+lint-slang:
+	slang --top enm_harq_top -Weverything -Wno-unused-but-set-net \
+		-F $(RTL_LIST) $(MACRO_MODELS)
+
+tables-check:
+	$(PYTHON) scripts/code_design.py --check
+
+# elab: the synthesis reader refuses latches, loops and undriven or multiply driven nets
+elab: $(MACRO_MODELS_CAT)
+	$(ELAB_CMD)
+
+$(MACRO_MODELS_CAT): $(MACRO_MODELS)
+	@mkdir -p $(dir $@)
+	cat $^ > $@
+
+# test: model checks, then every listed simulation
+test: test-models test-top
+
+test-models:
+	$(PYTHON) -m pytest -q dv/model
+
+test-top:
+	$(PYTHON) scripts/run_tests.py --list dv/tests/top.list --filelist $(TB_LIST) \
+		--top enm_tb_top --known dv/tests/known_issues.list --build $(BUILD)/test \
+		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)' --extra "$(abspath $(wildcard dv/model/*.c))"
+
+# model: the Murphi models, outside CI
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for m in model/*.m; do \
+		name=$$(basename $$m .m); \
+		echo "== $$name"; \
+		rumur $$m --output $(BUILD)/model/$$name.c; \
+		cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+		timeout 300 $(BUILD)/model/$$name; \
+	done
+
+# ber: error-rate targets from the bit-exact and floating-point models, outside CI
+ber:
+	$(PYTHON) scripts/ber.py --out $(BUILD)/ber
+
+# mutants: deliberate one-line faults, each in a copy of the tree
+mutants-ci:
+	$(PYTHON) scripts/mutants.py run --sim-cmd '$(SIM_CMD)' \
+		--extra "$(abspath $(wildcard dv/model/*.c))" --build $(abspath $(BUILD))/mutants
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --all --sim-cmd '$(SIM_CMD)' \
+		--extra "$(abspath $(wildcard dv/model/*.c))" --build $(abspath $(BUILD))/mutants
+
+clean:
+	rm -rf $(BUILD)
