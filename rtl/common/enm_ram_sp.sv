@@ -41,7 +41,9 @@ module enm_ram_sp #(
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
     logic [Cols*TileW-1:0] wide_wdata;
-    logic [Rows-1:0][Cols*TileW-1:0] tile_q;
+    localparam int unsigned RowSlots = 2 ** RowW;
+
+    logic [RowSlots-1:0][Cols*TileW-1:0] tile_q;
     logic [RowW-1:0] row;
     logic [RowW-1:0] row_d1;
     logic [RowW-1:0] row_d2;
@@ -78,6 +80,11 @@ module enm_ram_sp #(
       always_ff @(posedge clk) begin
         tile_q[r] <= row_dout;
       end
+    end
+
+    // unused row slots read zero, so the multiplexer never indexes past the tiles
+    for (genvar r = Rows; r < RowSlots; r++) begin : g_spare_rows
+      assign tile_q[r] = '0;
     end
 
     always_ff @(posedge clk) begin
