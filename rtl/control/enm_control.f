@@ -1,0 +1,1 @@
+enm_control.sv

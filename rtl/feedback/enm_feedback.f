@@ -1,0 +1,4 @@
+enm_feedback_crc.sv
+enm_feedback_out.sv
+enm_feedback_counters.sv
+enm_feedback.sv
