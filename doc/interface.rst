@@ -224,16 +224,21 @@ range to about a quarter. An erased symbol gives :math:`y = 0`.
 
 A burst is malformed when its increment index exceeds 4, when it has more or
 fewer LLR beats than its increment needs, or when it is cut by a start beat. A
-header with ``tlast`` is malformed. A malformed burst is discarded, counted in
-the malformed counter and raises the malformed interrupt cause, and it gets no
-feedback. A burst whose scaled LLRs are all zero (every symbol erased, or scale
+header with ``tlast`` is malformed. Too many beats are detected at the beat
+that should have carried ``tlast``, and too few at an early ``tlast``. A
+malformed burst is discarded, counted in the malformed counter and raises the
+malformed interrupt cause, and it gets no feedback. The rest of its packet is
+discarded up to the next start beat, and a start beat that cuts a burst is
+taken as the header of the next one. Beats outside a packet are discarded
+without being counted. A burst whose scaled LLRs are all zero (every symbol erased, or scale
 zero) is erased.
 
 Last-beat admission
 ~~~~~~~~~~~~~~~~~~~
 
 The decoder serves one burst at a time. The block accepts every beat of a burst
-but the last as fast as it can write them. It accepts the last beat of a burst
+but the last as fast as it can write them, one LLR a cycle, so a QPSK beat takes
+two cycles. A header waits while both staging banks hold bursts. It accepts the last beat of a burst
 (``tlast`` with ``tready``) only when no earlier burst is still being resolved,
 combined or decoded and the output can hold one more decision packet and one
 payload. The decision packet of every burst therefore starts on ``m_pay`` within
@@ -398,7 +403,8 @@ locked, a failed decode reports FAIL and a passed one still delivers.
 
 TIMEOUT notices wait for room on ``m_pay`` but never delay the free. Up to 32
 notices are held. A notice that finds the queue full is dropped and counted in
-NOTICE_LOST, and raises the notice-lost interrupt cause.
+NOTICE_LOST, and raises the notice-lost interrupt cause. The timeout is counted
+in the link's counter whether or not its notice is sent.
 
 Ordering
 ~~~~~~~~
@@ -525,7 +531,16 @@ A command with cmd 0, an increment above 4 (LOAD and SEND), a SEND or RELEASE
 naming an empty slot, a SEND or RELEASE without ``tlast``, or a LOAD that is cut
 or does not end with ``tlast`` on its 32nd word is a command error. It is
 dropped, counted in TX_ERROR and raises the transmit-error interrupt cause.
-Commands take effect in order, and each increment is sent in command order.
+The rest of a packet that caused an error is discarded up to the next start
+beat, and a start beat that cuts a LOAD is taken as a new header. A LOAD with an
+increment above 4 leaves its slot as it was. Beats outside a packet are
+discarded without being counted.
+
+Commands take effect in order, and each increment is sent in command order. A
+SEND copies the slot's link, process and sequence number when it is accepted,
+so a later LOAD or RELEASE of the slot does not change an increment already
+queued. A LOAD waits at its header while an earlier command still reads the
+slot.
 
 Modulator stream (m_mod)
 ------------------------
@@ -561,9 +576,12 @@ Registers
 
 The registers are 32 bits wide at word addresses. Accesses complete in their
 access phase (``pready`` high). ``pstrb`` is honoured per byte on writable
-registers. An access to an unmapped address, a write to a read-only register, or
-a write of an illegal value completes with ``pslverr`` high and changes nothing.
-``pprot`` is ignored.
+registers, and a value is checked after the strobes are applied, so a write
+with no strobe set changes nothing and succeeds. An access to an unmapped or
+unaligned address, a write to a read-only register, or a write of an illegal
+value completes with ``pslverr`` high and changes nothing. Bits outside a
+register's fields read zero and are ignored on write. Reading COUNTER_CLEAR
+returns zero. ``pprot`` is ignored.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -699,6 +717,9 @@ return zero without error.
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. A cause that
 occurs in the same cycle as a write clearing it stays set.
 
-A configuration write takes effect for operations that start after it. A
+A write to COUNTER_CLEAR in the same cycle as a counter event clears the
+counter, and the event is lost. The timebase counts cycles up to TICK_DIV, so a
+TICK_DIV written below the running count gives a tick in the next cycle. A
+configuration write takes effect for operations that start after it. A
 lifetime lowered below a buffer's age times that buffer out at the next
 opportunity.
