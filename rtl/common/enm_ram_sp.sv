@@ -41,6 +41,7 @@ module enm_ram_sp #(
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
     logic [Cols*TileW-1:0] wide_wdata;
+    logic [ TileAddrW-1:0] tile_addr;
     localparam int unsigned RowSlots = 2 ** RowW;
 
     logic [RowSlots-1:0][Cols*TileW-1:0] tile_q;
@@ -49,6 +50,13 @@ module enm_ram_sp #(
     logic [RowW-1:0] row_d2;
 
     assign wide_wdata = {{(Cols * TileW - Width) {1'b0}}, wdata};
+
+    // a ram shallower than its tile sees zeros on the upper address bits
+    if (AddrW >= TileAddrW) begin : g_tile_addr
+      assign tile_addr = addr[TileAddrW-1:0];
+    end else begin : g_tile_addr_pad
+      assign tile_addr = {{(TileAddrW - AddrW) {1'b0}}, addr};
+    end
 
     if (Rows > 1) begin : g_row
       assign row = addr[AddrW-1:TileAddrW];
@@ -70,7 +78,7 @@ module enm_ram_sp #(
             .clk(clk),
             .en(row_en),
             .we(we),
-            .addr(addr[TileAddrW-1:0]),
+            .addr(tile_addr),
             .wdata(wide_wdata[c*TileW+:TileW]),
             .rdata(row_dout[c*TileW+:TileW])
         );
