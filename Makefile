@@ -26,7 +26,7 @@ lint-verilator:
 		$(LINT_SRCS) rtl/lint/enm_waivers.vlt
 
 lint-slang:
-	slang --top enm_harq_top -Weverything -Wno-unused-but-set-net \
+	slang --top enm_harq_top -Wextra -Werror \
 		-F $(RTL_LIST) $(MACRO_MODELS)
 
 tables-check:

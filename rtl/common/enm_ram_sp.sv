@@ -20,12 +20,17 @@ module enm_ram_sp #(
     logic [Width-1:0] array_q;
     logic [Width-1:0] out_q;
 
+    logic in_range;
+
+    // addresses past the last word write nothing and read zero
+    assign in_range = 32'(addr) < Words;
+
     always_ff @(posedge clk) begin
-      if (en && we) begin
+      if (en && we && in_range) begin
         mem[addr] <= wdata;
       end
       if (en && !we) begin
-        array_q <= mem[addr];
+        array_q <= in_range ? mem[addr] : '0;
       end
       out_q <= array_q;
     end
