@@ -1,0 +1,3 @@
+enm_list_sort.sv
+enm_list_pathbuf.sv
+enm_list.sv
