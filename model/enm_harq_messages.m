@@ -1,4 +1,4 @@
--- one remote node and one hub process; answers may be lost and reordered,
+-- one remote node and one hub process, answers may be lost and reordered and
 -- bursts may be lost but keep their order
 
 const
