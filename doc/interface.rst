@@ -428,6 +428,21 @@ delivery was lost before reaching the hub. A node that restarts its sequence
 numbering can meet this case too, so software must flush the link before it
 takes traffic from a restarted node.
 
+The rules rely on two properties of the link, which the message model of the
+HARQ rules assumes and checks against. Bursts of one process reach the hub in
+the order in which they were sent, as they do on one acoustic channel, while
+decisions may reach the node in any order. A node never reuses a sequence
+number on a process while a burst or decision of the older frame with that
+number is still in flight or that frame is still held by the hub. A counting
+process has no lifetime, so a node that gives up a frame while its process is
+counting leaves the count behind, and a later frame with the same sequence
+number continues it. This is a residual case like the one above.
+
+The count is compared with MAX_TX as at least, so lowering MAX_TX fails a frame
+at its next transmission. The erased flag of a decision is set only on bursts
+counted as erased, and the expired flag on ACK and FAIL when the lifetime passed
+during the decode.
+
 A flush (register FLUSH) visits the 32 processes of one link in order. Each
 loses its delivery record and becomes idle. An active process's buffer is freed
 and its frame counted as abandoned. A process whose buffer is locked by a decode
