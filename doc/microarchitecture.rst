@@ -45,6 +45,11 @@ Units
      - ``enm_control``
      - APB4 registers, timebase, global counters, interrupt
 
+Each unit has a document of its own with its pipeline, RAM use and cycle
+counts: Ingest unit, Combine engine and soft-buffer port, Soft-buffer manager,
+Viterbi core, List extension, Feedback and output unit, Transmit unit and
+Control unit.
+
 .. code-block:: text
 
                   burst_if             job_if             trace_if
@@ -127,6 +132,41 @@ its step :math:`t`, its state :math:`n_t` (the state after input :math:`u_t`),
 the survivor decision bit :math:`d_t(n_t)` and the metric difference
 :math:`\Delta_t(n_t)`. The decoded bit is bit 5 of the state. The node of step
 0 carries ``node_last``.
+
+Cycle budget
+~~~~~~~~~~~~
+
+The decision for a burst follows its last accepted beat by one combine and one
+decode. The figures below are the worst cases of each step, measured in the
+unit testbenches, for a rate-4/5 burst whose four candidates all fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - ingest pipeline to the descriptor
+     - 6
+   * - manager resolution and grant
+     - 5
+   * - combine of 1,318 LLRs
+     - 1,324
+   * - forward pass, 1,054 steps
+     - 4,225
+   * - trace of path 1
+     - 4,037
+   * - traces of paths 2 to 4, each at most
+     - 4,257
+   * - four CRC presentations of 33 words with verdicts
+     - 160
+   * - decision to the start of the packet
+     - 10
+   * - total
+     - about 22,540
+
+The limit of the interface specification is 30,000 cycles. The top-level
+latency test measures the whole path from the last beat to the decision
+packet.
 
 Code tables
 -----------
