@@ -49,7 +49,7 @@ test-models:
 test-top:
 	$(PYTHON) scripts/run_tests.py --list dv/tests/top.list --filelist $(TB_LIST) \
 		--top enm_tb_top --known dv/tests/known_issues.list --build $(BUILD)/test \
-		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)' --extra "$(abspath $(wildcard dv/model/*.c))"
+		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)'
 
 # model: the Murphi models, outside CI
 model:
@@ -69,11 +69,11 @@ ber:
 # mutants: deliberate one-line faults, each in a copy of the tree
 mutants-ci:
 	$(PYTHON) scripts/mutants.py run --sim-cmd '$(SIM_CMD)' \
-		--extra "$(abspath $(wildcard dv/model/*.c))" --build $(abspath $(BUILD))/mutants
+		--build $(abspath $(BUILD))/mutants
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --all --sim-cmd '$(SIM_CMD)' \
-		--extra "$(abspath $(wildcard dv/model/*.c))" --build $(abspath $(BUILD))/mutants
+		--build $(abspath $(BUILD))/mutants
 
 clean:
 	rm -rf $(BUILD)

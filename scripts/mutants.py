@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -8,7 +9,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "seed", "ci"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "expect"]
 UNITS = ["ingest", "sbm", "viterbi", "list", "feedback", "transmit", "control"]
 COUNT = 30
 SEED = "enamel-harq-mutants"
@@ -35,11 +36,13 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"\b\w*(state|valid|ready|busy|start|done|lock|pending|admit|last|first|"
-    r"hazard|stall|grant|gnt|req|en|full|empty|count|owner|alloc|free)\w*\b"
+    r"hazard|stall|grant|gnt|req|en|full|empty|owner|alloc|free|error|take|tick|irq|access|"
+    r"emit|held|go|space|flush|phase|mode|sel|hit|match|pass|fail)\w*\b"
 )
 SKIP = re.compile(
     r"^\s*(//|import|localparam|parameter|logic|input|output|module|endmodule|"
-    r"typedef|assert|assume|cover|property|end|begin|`)"
+    r"typedef|assert|assume|cover|property|end|begin|`|for\s*\(|if\s*\(!?\s*rst_n\)|"
+    r"[A-Z]\w*\s*=[^=]*,?\s*$)"
 )
 
 
@@ -114,6 +117,37 @@ def write_table(rows):
             writer.writerow(row)
 
 
+# the test that each file's mutants run against, from the list named before the colon
+TEST_OF_FILE = {
+    "rtl/ingest/enm_ingest.sv": "top:random_clean",
+    "rtl/sbm/enm_sbm.sv": "top:timeout",
+    "rtl/sbm/enm_sbm_rules.sv": "top:harq_erased",
+    "rtl/sbm/enm_sbm_pool.sv": "top:harq_busy",
+    "rtl/sbm/enm_sbm_combine.sv": "top:harq_late",
+    "rtl/sbm/enm_sbm_soft.sv": "top:smoke",
+    "rtl/feedback/enm_feedback_crc.sv": "top:list_rank",
+    "rtl/feedback/enm_feedback_out.sv": "top:mpay_stall",
+    "rtl/feedback/enm_feedback_counters.sv": "top:regs",
+    "rtl/control/enm_control.sv": "top:regs",
+    "rtl/transmit/enm_transmit.sv": "top:tx_errors",
+}
+DEFAULT_TEST_OF_UNIT = {
+    "viterbi": "decoder:dec_noisy_mixed",
+    "list": "decoder:dec_noisy_mixed",
+    "transmit": "top:tx_loopback",
+    "feedback": "top:random_clean",
+}
+
+LISTS = {
+    "top": ("dv/tests/top.list", "dv/tb/enm_tb.f", "enm_tb_top"),
+    "decoder": ("dv/tests/decoder.list", "dv/unit/decoder/tb_decoder.f", "tb_decoder"),
+}
+
+
+def test_for(unit, path):
+    return TEST_OF_FILE.get(path) or DEFAULT_TEST_OF_UNIT.get(unit, "top:random_clean")
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
@@ -130,23 +164,29 @@ def draw(args):
     control_want = max(0, COUNT // 2 - control_have)
     picks = []
     for kind, want in (("control", control_want), ("data", wanted - control_want)):
+        order = shuffled(pool[kind])
         per_unit = {}
-        for item in shuffled(pool[kind]):
-            if len([pick for pick in picks if pick[4] == kind]) >= want:
-                break
-            unit = item[0]
-            if per_unit.get(unit, 0) >= (want + len(UNITS) - 1) // len(UNITS) + 1:
-                continue
-            if apply_operator(item[3]) is None:
-                continue
-            per_unit[unit] = per_unit.get(unit, 0) + 1
-            picks.append(item)
+        cap = (want + len(UNITS) - 1) // len(UNITS) + 1
+        # every unit gets a row of this kind first where it has a line for one
+        for first_pass in (True, False):
+            for item in order:
+                if len([pick for pick in picks if pick[4] == kind]) >= want:
+                    break
+                unit = item[0]
+                if item in picks or apply_operator(item[3]) is None:
+                    continue
+                if first_pass and per_unit.get(unit, 0) > 0:
+                    continue
+                if per_unit.get(unit, 0) >= cap:
+                    continue
+                per_unit[unit] = per_unit.get(unit, 0) + 1
+                picks.append(item)
     next_id = len(rows) + 1
     for unit, path, number, text, kind in picks:
         rows.append({
             "id": f"M{next_id:02d}", "unit": unit, "file": path, "line": str(number), "kind": kind,
-            "old": text.strip(), "new": apply_operator(text).strip(), "test": args.test, "seed": "1",
-            "ci": "no",
+            "old": text.strip(), "new": apply_operator(text).strip(), "test": test_for(unit, path),
+            "ci": "no", "expect": "",
         })
         next_id += 1
     write_table(rows)
@@ -172,6 +212,37 @@ def mutate_copy(row, folder):
     return None
 
 
+def run_row(row, args):
+    folder = os.path.abspath(os.path.join(args.build, row["id"]))
+    problem = mutate_copy(row, folder)
+    if problem:
+        return problem
+    list_name, _, test = row["test"].partition(":")
+    test_list, filelist, top = LISTS[list_name]
+    extra = " ".join(os.path.join(folder, path) for path in args.extra.split()) if args.extra else ""
+    command = [
+        sys.executable, "scripts/run_tests.py", "--list", test_list, "--filelist", filelist,
+        "--top", top, "--build", os.path.join(folder, "sim"), "--jobs", "1", "--only", test,
+        "--sim-cmd", args.sim_cmd, "--extra", extra if list_name == "decoder" else "",
+        "--timeout", str(args.timeout),
+    ]
+    result = subprocess.run(command, cwd=folder, capture_output=True, text=True)
+    if result.returncode == 0:
+        return "survived"
+    logs = []
+    for root, _, files in os.walk(os.path.join(folder, "sim")):
+        for name in files:
+            if name == "sim.log":
+                with open(os.path.join(root, name), errors="replace") as handle:
+                    logs.append(handle.read())
+    text = "\n".join(logs)
+    if "exit timeout" in result.stdout:
+        return "wall-clock timeout"
+    if "test " not in text and "TEST" not in text:
+        return "build error"
+    return "killed"
+
+
 def run(args):
     rows = read_table()
     selected = [row for row in rows if (args.all or row["ci"] == "yes")]
@@ -179,51 +250,33 @@ def run(args):
         selected = [row for row in rows if row["id"] in args.ids.split(",")]
     if not selected:
         sys.exit("no mutant selected")
-    results = []
-    for row in selected:
-        folder = os.path.abspath(os.path.join(args.build, row["id"]))
-        problem = mutate_copy(row, folder)
-        if problem:
-            results.append((row, problem))
-            continue
-        command = [
-            sys.executable, "scripts/run_tests.py", "--list", "dv/tests/top.list",
-            "--filelist", "dv/tb/enm_tb.f", "--top", "enm_tb_top", "--build",
-            os.path.join(folder, "sim"), "--jobs", "1", "--only", row["test"],
-            "--sim-cmd", args.sim_cmd, "--extra", args.extra.replace(os.getcwd(), folder),
-            "--timeout", str(args.timeout),
-        ]
-        result = subprocess.run(command, cwd=folder, capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        if "error" in log.lower() and "TEST" not in log and result.returncode != 0 and "exit 1" not in log:
-            verdict = "build error"
-        elif "exit timeout" in log:
-            verdict = "wall-clock timeout"
-        elif result.returncode != 0:
-            verdict = "killed"
-        else:
-            verdict = "SURVIVED"
-        results.append((row, verdict))
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}", flush=True)
-    survivors = [row for row, verdict in results if verdict == "SURVIVED"]
-    broken = [row for row, verdict in results if verdict in ("build error", "wall-clock timeout", "line gone")]
-    killed = [row for row, verdict in results if verdict == "killed"]
-    print(f"{len(killed)} passed, {len(survivors) + len(broken)} failed")
-    sys.exit(1 if survivors or broken else 0)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_row(row, args), selected))
+    worse = []
+    for row, verdict in zip(selected, verdicts):
+        expected = row.get("expect") or "killed"
+        note = "" if verdict == expected else f" (expected {expected})"
+        print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {verdict}{note}", flush=True)
+        if verdict != "killed" and (expected == "killed" or verdict != "survived"):
+            worse.append(row["id"])
+    killed = sum(1 for verdict in verdicts if verdict == "killed")
+    print(f"killed {killed} of {len(selected)}; listed survivors are known issues in the table")
+    print(f"{len(selected) - len(worse)} passed, {len(worse)} failed")
+    sys.exit(1 if worse else 0)
 
 
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
-    draw_parser.add_argument("--test", default="random_traffic")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--sim-cmd", required=True)
     run_parser.add_argument("--extra", default="")
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
