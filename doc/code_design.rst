@@ -36,8 +36,10 @@ positions. A rotation by whole steps only moves the starting phase, so one
 mask of each rotation class is tried. Each later increment is then chosen from
 the positions still free, given the earlier increments. Among the
 non-catastrophic choices the script keeps those of the highest free distance
-and ranks them by A(d), A(d + 1) and A(d + 2) in turn, then by B(d) to B(d + 2),
-then by the smallest position mask.
+d and ranks them by A(d), A(d + 1) and A(d + 2) in turn, then by B(d) to
+B(d + 2), then by the smallest position mask (bit q set for pattern position
+q). At rate 4/5, 8,435 rotation classes reach the highest free distance of 4,
+and the spectrum decides among them. At rate 2/3 a single choice reaches 6.
 
 The increments are disjoint and nested, so a lower rate only adds output
 weight to every path. Free distance therefore cannot fall as the rate drops and
@@ -147,3 +149,56 @@ number of indices :math:`i` at which element :math:`i` of increment :math:`k`
 and element :math:`i` of an earlier increment lie within 6 trellis steps of
 each other. Ties take the smallest offset. The erasure target of the error-rate
 measurement is the final judge of both constants.
+
+Error-rate measurement
+----------------------
+
+The error rates are measured by ``scripts/ber.py`` (``make ber``) on two
+decoders that see the same channel samples. The floating-point decoder is the
+NumPy model of ``scripts/float_model.py``, a CRC-aided serial list Viterbi
+decoder with L = 4 on the unquantized LLR :math:`2y/\sigma^2`. The fixed-point
+decoder is the bit-exact reference model of the decoder arithmetic, called
+through its C library. Every frame carries a random payload and is sent with
+BPSK over AWGN.
+
+The fixed-point path models the demodulator and the block as follows:
+
+* The demodulator sends :math:`x = \min(127, \max(-128, \mathrm{round}(32 y)))`
+  for a received sample :math:`y` of unit signal amplitude.
+* The burst header carries the noise scale
+  :math:`s = \min(255, \mathrm{round}(64 / \sigma^2))`, so the 6-bit LLR
+  after scaling is about four times :math:`2y/\sigma^2`.
+* Scaling, erasure and saturating combining follow the interface
+  specification.
+
+Eb/N0 is referred to the 1,024 payload bits. For a cumulative rate it counts
+every transmitted bit of increments 0 to :math:`k`. In the HARQ runs every
+transmission sees the same noise power, and Eb/N0 is stated at the rate of
+increment 0 (1,024 payload bits in 1,318 transmitted bits).
+
+.. list-table:: Measurements
+   :header-rows: 1
+
+   * - Measurement
+     - Channel
+     - Figure
+     - Target
+   * - gap at 1% FER, per cumulative rate
+     - AWGN, increments 0 to :math:`k` received once
+     - fixed-point minus floating-point Eb/N0 at 1% FER
+     - at most 0.25 dB
+   * - erasure target
+     - AWGN, 10% of every transmission erased in bursts of 16 LLRs at random
+       places, increments sent in order until the CRC passes
+     - fraction of frames whose fixed-point decode passes within five
+       transmissions, at the required Eb/N0
+     - at least 99%
+
+The Eb/N0 at 1% FER is interpolated linearly in log FER between the two grid
+points around it. A point without an error counts as half a frame in error.
+The required Eb/N0 of the erasure target is the floating-point model's 99%
+point, interpolated in the same way on the fraction of frames not decoded,
+plus the 0.25 dB that the fixed-point decoder is allowed. Every decoded
+payload is compared with the one sent, and a wrong payload with a passing CRC
+fails the run. The full run uses 10,000 frames a point, and ``--quick`` uses
+300 frames a point on every second grid point as a smoke test.

@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Search the puncturing table and interleaver constants of the RCPC code.
-
-Writes rtl/pkg/enm_code_pkg.sv, dv/model/enm_code_tables.h,
-doc/code_tables.rst and the distance table of doc/code_design.rst.
-With --check, compares those files with what the search gives and exits 1
-on any difference.
-"""
+"""Search the puncturing table and interleaver constants of the code."""
 
 import argparse
 import ctypes
@@ -303,12 +297,12 @@ def render_header(pattern, interleavers):
         f"#define ENM_NUM_INCS {len(INCREMENT_SIZES)}",
         "",
         "/* increment of each pattern position q = 3 * (step mod 8) + output */",
-        c_array("enm_punct_inc", "uint8_t", pattern),
+        c_array("enm_code_punct_inc", "uint8_t", pattern),
         "",
-        c_array("enm_inc_per_period", "uint16_t", [r["per_period"] for r in interleavers]),
-        c_array("enm_inc_len", "uint16_t", [r["length"] for r in interleavers]),
-        c_array("enm_ilv_step", "uint16_t", [r["step"] for r in interleavers]),
-        c_array("enm_ilv_start", "uint16_t", [r["start"] for r in interleavers]),
+        c_array("enm_code_inc_per_period", "uint16_t", [r["per_period"] for r in interleavers]),
+        c_array("enm_code_inc_len", "uint16_t", [r["length"] for r in interleavers]),
+        c_array("enm_code_ilv_step", "uint16_t", [r["step"] for r in interleavers]),
+        c_array("enm_code_ilv_start", "uint16_t", [r["start"] for r in interleavers]),
         "",
         "#endif",
     ]
@@ -409,7 +403,7 @@ def report(pattern, increments, candidates, rates, interleavers):
 def main():
     global _build_dir
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--check", action="store_true", help="compare the committed files")
+    parser.add_argument("--check", action="store_true", help="exit 1 unless the written files match the search")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "codes")
     parser.add_argument("--jobs", type=int, default=min(8, os.cpu_count() or 1))
     args = parser.parse_args()

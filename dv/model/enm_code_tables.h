@@ -8,11 +8,11 @@
 #define ENM_NUM_INCS 5
 
 /* increment of each pattern position q = 3 * (step mod 8) + output */
-static const uint8_t enm_punct_inc[24] = {2, 4, 0, 0, 1, 4, 0, 0, 3, 0, 1, 3, 2, 0, 4, 0, 0, 4, 0, 2, 3, 0, 2, 3};
+static const uint8_t enm_code_punct_inc[24] = {2, 4, 0, 0, 1, 4, 0, 0, 3, 0, 1, 3, 2, 0, 4, 0, 0, 4, 0, 2, 3, 0, 2, 3};
 
-static const uint16_t enm_inc_per_period[5] = {10, 2, 4, 4, 4};
-static const uint16_t enm_inc_len[5] = {1318, 264, 526, 526, 528};
-static const uint16_t enm_ilv_step[5] = {77, 31, 31, 31, 31};
-static const uint16_t enm_ilv_start[5] = {0, 16, 4, 8, 73};
+static const uint16_t enm_code_inc_per_period[5] = {10, 2, 4, 4, 4};
+static const uint16_t enm_code_inc_len[5] = {1318, 264, 526, 526, 528};
+static const uint16_t enm_code_ilv_step[5] = {77, 31, 31, 31, 31};
+static const uint16_t enm_code_ilv_start[5] = {0, 16, 4, 8, 73};
 
 #endif
