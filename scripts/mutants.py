@@ -144,6 +144,9 @@ LISTS = {
 }
 
 
+DECODER_C_FILES = ["dv/model/enm_ref_decoder.c", "dv/model/enm_ref_dpi.c"]
+
+
 def test_for(unit, path):
     return TEST_OF_FILE.get(path) or DEFAULT_TEST_OF_UNIT.get(unit, "top:random_clean")
 
@@ -219,7 +222,7 @@ def run_row(row, args):
         return problem
     list_name, _, test = row["test"].partition(":")
     test_list, filelist, top = LISTS[list_name]
-    extra = " ".join(os.path.join(folder, path) for path in args.extra.split()) if args.extra else ""
+    extra = " ".join(os.path.join(folder, path) for path in DECODER_C_FILES)
     command = [
         sys.executable, "scripts/run_tests.py", "--list", test_list, "--filelist", filelist,
         "--top", top, "--build", os.path.join(folder, "sim"), "--jobs", "1", "--only", test,
@@ -274,7 +277,6 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--sim-cmd", required=True)
-    run_parser.add_argument("--extra", default="")
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
