@@ -14,20 +14,29 @@ include tools/tools.mk
 
 ci: lint elab test mutants-ci
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-models test-top model ber tables-check clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-models test-top model ber tables-check clean
 
 all: lint elab test
 
 # lint: both readers on the shipped build
-lint: lint-verilator lint-slang tables-check
+lint: lint-verilator lint-slang lint-format tables-check
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module enm_harq_top -Wno-MULTITOP \
 		$(LINT_SRCS) rtl/lint/enm_waivers.vlt
 
+# waived: casts that only match at the default sizes (the manager is parameterized
+# for formal), and defaults kept in unique case statements as a safe state
 lint-slang:
-	slang --top enm_harq_top -Wextra -Werror \
+	slang --top enm_harq_top -Wextra -Werror -Wno-useless-cast -Wno-case-redundant-default \
 		-F $(RTL_LIST) $(MACRO_MODELS)
+
+RTL_SOURCES := $(shell find rtl -name '*.sv')
+
+lint-format:
+	@for file in $(RTL_SOURCES); do \
+		verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "not formatted: $$file"; exit 1; }; \
+	done
 
 tables-check:
 	$(PYTHON) scripts/code_design.py --check

@@ -27,7 +27,7 @@ module enm_sram_tile #(
   assign bist_addr = '0;
   assign bist_data = '0;
 
-`define ENM_SRAM_TILE(NAME) \
+  `define ENM_SRAM_TILE(NAME) \
       NAME u_macro ( \
           .A_CLK(clk), \
           .A_MEN(men), \
@@ -76,6 +76,6 @@ module enm_sram_tile #(
     $error("enm_sram_tile: no macro of this shape");
   end
 
-`undef ENM_SRAM_TILE
+  `undef ENM_SRAM_TILE
 
 endmodule

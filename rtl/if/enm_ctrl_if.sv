@@ -60,12 +60,6 @@ interface enm_ctrl_if;
 
   modport transmit(output tx_error);
 
-  modport feedback(
-      output cause,
-      input cnt_link,
-      input cnt_index,
-      output cnt_data,
-      input cnt_clear
-  );
+  modport feedback(output cause, input cnt_link, input cnt_index, output cnt_data, input cnt_clear);
 
 endinterface

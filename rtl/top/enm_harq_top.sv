@@ -47,10 +47,22 @@ module enm_harq_top
     output logic irq
 );
 
-  enm_axis_if #(.DataW(32), .UserW(2)) llr_if ();
-  enm_axis_if #(.DataW(32), .UserW(1)) mod_if ();
-  enm_axis_if #(.DataW(32), .UserW(1)) pay_in_if ();
-  enm_axis_if #(.DataW(32), .UserW(1)) pay_out_if ();
+  enm_axis_if #(
+      .DataW(32),
+      .UserW(2)
+  ) llr_if ();
+  enm_axis_if #(
+      .DataW(32),
+      .UserW(1)
+  ) mod_if ();
+  enm_axis_if #(
+      .DataW(32),
+      .UserW(1)
+  ) pay_in_if ();
+  enm_axis_if #(
+      .DataW(32),
+      .UserW(1)
+  ) pay_out_if ();
   enm_burst_if burst_if ();
   enm_soft_rd_if soft_rd_if ();
   enm_job_if job_if ();
@@ -87,11 +99,11 @@ module enm_harq_top
 
   // receive path
   enm_ingest u_ingest (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
       .s_llr(llr_if),
       .burst(burst_if),
-      .ctrl(ctrl_if)
+      .ctrl (ctrl_if)
   );
 
   enm_sbm u_sbm (
@@ -113,11 +125,11 @@ module enm_harq_top
   );
 
   enm_list u_list (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .job(job_if),
+      .job  (job_if),
       .trace(trace_if),
-      .cand(cand_if)
+      .cand (cand_if)
   );
 
   enm_feedback u_feedback (
@@ -132,11 +144,11 @@ module enm_harq_top
 
   // transmit path
   enm_transmit u_transmit (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
       .s_pay(pay_in_if),
       .m_mod(mod_if),
-      .ctrl(ctrl_if)
+      .ctrl (ctrl_if)
   );
 
   // registers and interrupt
