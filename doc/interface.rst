@@ -492,7 +492,8 @@ with ``tlast``.
      - NACK for a late burst
    * - 25
      - erased
-     - the burst was erased
+     - the burst was erased and counted as a transmission (not set on DUP,
+       late NACK or BUSY)
    * - 26
      - abandoned
      - the burst abandoned an older frame of the process
@@ -698,7 +699,7 @@ returns zero. ``pprot`` is ignored.
    * - 6
      - busy refusals (BUSY)
    * - 7
-     - erased bursts
+     - erased bursts counted as transmissions
    * - 8
      - frames abandoned by a new frame on the same process
    * - 9 to 12
