@@ -1,0 +1,1 @@
+SYNTH_CMD = gatesyn tools/synth.tcl
