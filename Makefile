@@ -12,6 +12,30 @@ include tools/tools.mk
 
 .DEFAULT_GOAL := all
 
+include syn/synth.mk
+include tools/synth.mk
+
+.PHONY: synth coverage coverage-report
+
+# synth: the whole design at the slow corner, failing on negative setup slack
+synth:
+	@mkdir -p $(SYN_OUT) && rm -f $(SYN_OUT)/summary.txt
+	@status=0; $(SYNTH_CMD) > $(SYN_OUT)/synth.log 2>&1 || status=$$?; \
+	if [ -f $(SYN_OUT)/summary.txt ] && [ $$status -le 1 ]; then cat $(SYN_OUT)/summary.txt; \
+	else tail -n 40 $(SYN_OUT)/synth.log; fi; \
+	echo "synthesis log: $(SYN_OUT)/synth.log"; exit $$status
+
+# coverage: every top-level test in the coverage build, failing on a missed goal
+coverage:
+	$(PYTHON) scripts/coverage.py --list dv/tests/top.list --filelist $(TB_LIST) --top enm_tb_top \
+		--exclusions dv/coverage_exclusions.txt --known dv/tests/known_issues.list \
+		--build $(BUILD)/coverage --jobs $(JOBS)
+
+coverage-report:
+	$(PYTHON) scripts/coverage.py --list dv/tests/top.list --filelist $(TB_LIST) --top enm_tb_top \
+		--exclusions dv/coverage_exclusions.txt --known dv/tests/known_issues.list \
+		--build $(BUILD)/coverage --jobs $(JOBS) --report-only
+
 ci: lint elab test mutants-ci
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-models test-top model ber tables-check clean
