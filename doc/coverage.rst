@@ -1,0 +1,147 @@
+Coverage
+========
+
+Line and branch coverage of the RTL, and the cover points of the test plan, are
+measured by ``make coverage``. The simulator of the test target counts no
+coverage, so ``scripts/coverage.py`` builds the top-level testbench
+(``enm_tb_top`` from ``dv/tb/enm_tb.f``, with the C reference model) once in
+Verilator 5.052 with line and user coverage, and runs every test of
+``dv/tests/top.list`` in that build. Each test gets its own seed
+(``+verilator+seed+N``, where N is the seed of the list), its plusargs, and a
+random initial state of every register and memory (``--x-initial unique`` and
+``+verilator+rand+reset+2``). The data of the passing tests are merged by
+``verilator_coverage`` and only files under ``rtl/`` are counted.
+
+Goals
+-----
+
+.. list-table:: Coverage goals
+   :header-rows: 1
+
+   * - Measure
+     - Goal
+   * - lines of every unit and of the whole RTL
+     - 90%
+   * - branches of every unit and of the whole RTL
+     - 90%
+   * - cover points (``cover property`` and covergroup bins)
+     - every one hit at least once
+
+A unit is a folder under ``rtl/``. ``make coverage`` exits with an error when a
+goal is missed, when the build or any test fails (tests in
+``dv/tests/known_issues.list`` excepted), or when the data hold no RTL lines or
+no cover points. ``make coverage-report`` prints the same report and does not
+fail on a missed goal. A failing test adds nothing to the merged data.
+
+Counting
+--------
+
+A line counts once, whatever the number of instances of its module, and is
+covered when a statement block that contains it has run in at least one passing
+test. Verilator places its points on statement blocks and branches, so lines
+without a point (declarations, and continuous assignments without ``?:``) are
+not counted.
+
+A branch is one arm of an ``if`` or ``else if`` chain (an absent ``else``
+included), one item of a ``case`` (``default`` included) or one side of a
+``?:`` operator.
+
+The outputs in ``build/coverage`` are the report (``coverage.txt``), the list of
+every line, branch and cover bin that was never reached (``missed.txt``) and the
+annotated sources (``annotated/``).
+
+Exclusions
+----------
+
+Exclusions are kept in ``dv/coverage_exclusions.txt``, one a line, as a file, a
+line or a range of lines, and the reason. An excluded line leaves both the line
+and the branch counts. The script notes an excluded line that was covered and an
+exclusion that matches no point, so that the list follows the RTL.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+
+   * - Kind of code
+     - Files
+     - Reason
+   * - constant functions that build tables
+     - ``enm_ingest``, ``enm_sbm_combine``, ``enm_vit_acs``, ``enm_vit_fetch``
+     - they run only at elaboration, to compute ``localparam`` tables
+   * - ``default`` of a case whose items name all four values of its 2-bit
+       selector
+     - ``enm_ingest`` (bank state), ``enm_sbm_rules`` (table operation)
+     - no value of the selector reaches it
+   * - ``default`` of a state case
+     - ``enm_list``, ``enm_tx_encoder``, ``enm_tx_readout``, ``enm_vit_core``
+     - the state register is reset and only ever written with named states, so
+       only an unused encoding leads there
+
+Results
+-------
+
+The figures below were measured by ``make coverage-report`` with the 29 tests of
+``dv/tests/top.list``. Three tests (``harq_dup``, ``notice_lost`` and ``storm``)
+failed, in this build and in the simulator of the test target alike, so their
+data are not counted and ``make coverage`` fails until they pass or are listed
+as known issues.
+
+.. list-table:: Coverage by unit
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Line coverage
+     - Branches
+     - Branch coverage
+   * - common
+     - 13
+     - 100.0%
+     - 6
+     - 100.0%
+   * - control
+     - 123
+     - 98.4%
+     - 53
+     - 98.1%
+   * - feedback
+     - 167
+     - 100.0%
+     - 62
+     - 100.0%
+   * - ingest
+     - 182
+     - 100.0%
+     - 99
+     - 99.0%
+   * - list
+     - 189
+     - 100.0%
+     - 67
+     - 97.0%
+   * - sbm
+     - 492
+     - 98.4%
+     - 180
+     - 97.8%
+   * - transmit
+     - 312
+     - 99.4%
+     - 144
+     - 99.3%
+   * - viterbi
+     - 356
+     - 100.0%
+     - 176
+     - 100.0%
+   * - total
+     - 1,834
+     - 99.3%
+     - 787
+     - 98.9%
+
+All 105 cover bins of the test plan's covergroups were hit. The lines and
+branches that no passing test reaches are the notice-lost counter of the
+control unit (exercised only by ``notice_lost``), the word steps of one to three
+words in the combine stage, an erased first transmission with a maximum count
+of one, a ``LOAD`` command whose header beat is also its last, the list
+extension waiting for an idle trace, and one held-bank choice in ingest.
