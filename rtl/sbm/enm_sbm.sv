@@ -126,10 +126,21 @@ module enm_sbm
   endfunction
 
   // same-process stall: the entry is read only after the last write to it
-  function automatic logic in_flight(input logic [PidW-1:0] pid);
-    return (s1_q.valid && s1_q.pid == pid) || (s2_q.valid && s2_q.pid == pid) ||
-        (s3_q.valid && s3_q.pid == pid) || (s4_valid_q && s4_pid_q == pid);
+  function automatic logic in_flight(input logic [PidW-1:0] pid, input logic [3:0] valids,
+                                     input logic [3:0][PidW-1:0] pids);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      hit = hit || (valids[i] && pids[i] == pid);
+    end
+    return hit;
   endfunction
+
+  logic [3:0] stage_valid;
+  logic [3:0][PidW-1:0] stage_pid;
+
+  assign stage_valid = {s4_valid_q, s3_q.valid, s2_q.valid, s1_q.valid};
+  assign stage_pid   = {s4_pid_q, s3_q.pid, s2_q.pid, s1_q.pid};
 
   // issue
   logic port_free;
@@ -146,14 +157,18 @@ module enm_sbm
   assign flush_pid = {flush_link_q, flush_slot_q};
   assign port_free = !s3_q.valid;
 
-  assign release_go = port_free && ctx_q == CtxDecode && release_in.valid && !in_flight(cur_pid_q);
+  assign release_go = port_free && ctx_q == CtxDecode && release_in.valid && !in_flight(
+      cur_pid_q, stage_valid, stage_pid
+  );
   assign burst_wait = burst.desc_valid && ctx_q == CtxIdle;
   // a burst enters an empty pipeline, so the registered pool summaries are current at its decision
   assign burst_go = !release_go && burst_wait && port_free && !s1_q.valid && !s2_q.valid;
-  assign timeout_go = !release_go && !burst_wait && port_free && cand_valid && !in_flight(cand_pid);
+  assign timeout_go = !release_go && !burst_wait && port_free && cand_valid && !in_flight(
+      cand_pid, stage_valid, stage_pid
+  );
   assign flush_go = !release_go && !burst_wait && !timeout_go && port_free && flush_active_q &&
       !flush_issued_q && !in_flight(
-      flush_pid
+      flush_pid, stage_valid, stage_pid
   ) && !(ctx_q != CtxIdle && cur_pid_q == flush_pid);
 
   always_comb begin
