@@ -46,6 +46,8 @@ module enm_feedback_out
   logic notice_push;
   logic notice_pop;
   dec_hdr_t notice_head;
+  logic out_notice_q;
+  logic [NoticePtrW:0] notice_held;
 
   logic [WordW-1:0] pay_mem[PayloadWords];
   logic pay_pending_q;
@@ -65,7 +67,7 @@ module enm_feedback_out
   assign notice_in = event_in.valid && event_in.hdr.dtype == DecTimeout;
   assign dec_push = event_in.valid && event_in.hdr.dtype != DecTimeout &&
       event_in.hdr.dtype != DecNone && dec_count_q != (DecPtrW + 1)'(DecDepth);
-  assign notice_push = notice_in && (notice_count_q != (NoticePtrW + 1)'(NoticeDepth) || notice_pop);
+  assign notice_push = notice_in && (notice_held != (NoticePtrW + 1)'(NoticeDepth) || (out_notice_q && m_pay.tready));
   assign notice_lost = notice_in && !notice_push;
 
   // output scheduling
@@ -195,6 +197,17 @@ module enm_feedback_out
       end
     end
   end
+
+  // a notice in the output register still counts as held until it is sent
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_notice_q <= 1'b0;
+    end else if (out_load) begin
+      out_notice_q <= !pay_send_q && !dec_pop && notice_pop;
+    end
+  end
+
+  assign notice_held  = notice_count_q + (NoticePtrW + 1)'(out_notice_q);
 
   // tvalid is forced low while reset is asserted
   assign m_pay.tvalid = out_valid_q && rst_n;
