@@ -1,0 +1,290 @@
+Enamel-HARQ top-level test plan
+===============================
+
+The top-level testbench drives ``enm_harq_top`` through its four streams, its
+APB port and its interrupt, and checks every output against a transaction-level
+reference model. The model and the tests are written from the interface
+specification and the decoder arithmetic of the microarchitecture document.
+The decoder outcome comes from the bit-exact decoder model, which is called
+from the reference model through DPI.
+
+Testbench
+---------
+
+The testbench is plain SystemVerilog with classes, and it runs in Verilator and
+in the simulator. A test is selected with ``+TEST=<name>``, and the simulator's
+seed seeds every random choice. A test ends with ``TEST PASSED``, or with
+``TEST FAILED`` and ``$error``. A cycle watchdog (``+WATCHDOG=<cycles>``,
+6,000,000 by default) fails a test that hangs.
+
+.. list-table:: Components
+   :header-rows: 1
+
+   * - Component
+     - Role
+   * - demodulator
+     - Sends bursts on ``s_llr`` in BPSK or QPSK. It adds AWGN to the coded
+       bits, forms LLRs as :math:`2y/\sigma^2` scaled to 8 bits with
+       saturation, fades a burst on request, and flags impulse bursts with the
+       erasure bit while their LLRs carry random values. Beats come with random
+       gaps, and ``tvalid`` is never withdrawn before a transfer.
+   * - remote nodes
+     - One a link, each running its own HARQ over 32 processes. A node starts
+       frames with random payloads, encodes them with the reference model's
+       encoder, answers each decision after a random delay, sends the named
+       increment on NACK, repeats increment 0 after a back-off on BUSY and
+       stops on ACK, DUP, FAIL or TIMEOUT.
+   * - host driver
+     - Sends LOAD, SEND and RELEASE on ``s_pay`` with random gaps, and every
+       kind of command error.
+   * - modulator monitor
+     - Takes increments from ``m_mod`` with random backpressure and compares
+       each with the model. In loop-back mode it passes each increment through
+       the demodulator to ``s_llr``, so the transmit path is checked end to end
+       by the decoder.
+   * - host sink
+     - Takes packets from ``m_pay`` with random backpressure or a full stall.
+   * - APB host
+     - Read and write tasks with byte strobes and a ``pslverr`` check.
+   * - scoreboard
+     - Resolves each admitted burst in the model when its decision packet
+       arrives, compares every header field and the payload, checks the
+       latency and matches TIMEOUT notices.
+
+Checks
+------
+
+Every test applies these checks throughout:
+
+- Every burst that is not malformed gets exactly one decision packet, in
+  admission order, with every header field as the model predicts.
+- Every ACK payload equals the decoder model's result, and that result equals
+  the payload that was sent.
+- Every packet on ``m_pay`` and ``m_mod`` has its start bit on the first beat
+  only, ``tlast`` on the right beat, and zero padding past :math:`N_k`.
+- Every increment on ``m_mod`` equals the model's header and bits, in command
+  order.
+- A decision packet starts within 30,000 cycles of the transfer of its
+  burst's last beat whenever ``m_pay_tready`` was high over that time.
+- No unexpected packet arrives, and every predicted TIMEOUT notice arrives.
+- At the end of a test every per-link counter, MALFORMED, TX_ERROR,
+  NOTICE_LOST, POOL and IRQ_STATUS read over APB equal the model, and ``irq``
+  equals the enabled causes.
+- Assertions on the output streams require a beat to be held until it is
+  taken. From the second edge of reset on, no ``tready`` or ``tvalid`` output
+  and no ``irq`` is high, and handshake outputs are never unknown after reset.
+
+Timeouts depend on the tick phase and on when the timeout is taken, which the
+ports do not show. The model therefore gives each buffer a lifetime window from
+(LIFETIME - 1) x TICK_DIV - 16 to LIFETIME x TICK_DIV + 200 cycles after its
+burst's last beat. A test that admits a burst inside that window, or whose
+decode straddles it, fails as badly built. Tests that time buffers out keep
+every burst at least 5,000 cycles from a window, and the random runs use a
+lifetime longer than the run.
+
+Tests
+-----
+
+The list of tests, seeds and plusargs is the top-level test list in the test
+folder. The review cases are those of the design review record.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - smoke
+     - One clean frame gives ACK at rank 1 with the payload.
+     -
+   * - model_check
+     - The reference model's CRC, encoder, puncturing, interleaver and scaling
+       agree with the decoder model's own.
+     - both models
+   * - tx_loopback
+     - LOAD, SEND of every increment and RELEASE with loop-back. A clean frame
+       is delivered and its repeats are DUP. A frame with a weak first
+       increment is delivered from the increments regenerated from its slot.
+       A QPSK frame under backpressure on both outputs. SEND after RELEASE is
+       an error.
+     - transmit path end to end
+   * - tx_errors
+     - Every command error: cmd 0, increment above 4 on LOAD and SEND, SEND
+       and RELEASE of an empty slot, SEND and RELEASE without ``tlast``, LOAD
+       of 31 and 33 words, a cut LOAD that empties a valid slot, and a LOAD
+       with a bad increment that leaves a valid slot as it was. Payload words
+       outside a packet are ignored and not counted. Checks TX_ERROR, the
+       interrupt and that no increment is sent for an error.
+     - DR-4
+   * - harq_dup
+     - DUP for every increment of a delivered frame, erased or not, and a
+       burst with another sequence number clearing the record.
+     - DR-3
+   * - harq_late
+     - Late NACK on an idle process and on an active process with another
+       sequence number, and chase combining of a repeated increment.
+     - a retransmission after its frame is gone
+   * - harq_erased
+     - Erased first transmissions (erasure flags and scale zero) on idle and
+       counting processes, a counting process with another sequence number, a
+       late burst on a counting process, and an erased burst on an active
+       process naming the next increment.
+     - a burst that is entirely erased
+   * - harq_max_count
+     - FAIL at MAX_TX for erased bursts (MAX_TX 3 and 1), for a failed decode
+       (MAX_TX 2), and for an erased last transmission after four failed
+       decodes.
+     - DR-7
+   * - harq_naming
+     - NACK naming: lowest increment not received, out-of-order increments,
+       and naming in order after all five, with an erased burst in between.
+     - DR-7
+   * - harq_restart
+     - A new frame abandoning an active one, clean and erased, with the
+       abandoned flag, the count reset and the buffer freed.
+     - DR-9
+   * - harq_busy
+     - BUSY above the share, a link below its share still served, a counting
+       process refused as busy keeping its count, and a share change.
+     - DR-5
+   * - pool_exhaust
+     - 32 failing frames fill the pool with a share of zero, the next new
+       frame is BUSY, and a delivery frees a buffer for it.
+     - pool exhaustion while a new frame arrives
+   * - seq_wrap
+     - A delivered sequence number, seven frames failing on the same process,
+       then the same sequence number again is a new frame.
+     - DR-3
+   * - flush
+     - FLUSH clears records, frees an active buffer, counts it abandoned,
+       returns a counting process to idle, sends no packet and leaves other
+       links alone. A second write while a flush runs is refused, and a flush
+       that meets a running decode lets that decode's NACK out first.
+     -
+   * - timeout
+     - A buffer times out with a TIMEOUT notice and interrupt, is reassigned,
+       and the old frame's next increment is late. A restart resets the age.
+       A lifetime lowered below a buffer's age times it out at once.
+     - DR-9, a retransmission after its buffer was reassigned
+   * - expiry
+     - The lifetime passes during the decode: a passing frame is still
+       delivered with the expired flag and a failing one reports FAIL.
+     - DR-8
+   * - wrong_sign
+     - Saturated LLRs of the wrong sign in BPSK and QPSK bursts.
+     - strongly saturated LLRs of the wrong sign
+   * - list_rank
+     - Noisy frames, found with the decoder model, whose best path fails the
+       CRC and whose candidate of rank 2, 3 or 4 passes, one of each.
+     - a CRC pass on a list candidate other than the best
+   * - malformed
+     - Increment above 4, too few and too many beats, a burst cut by a start
+       beat, a header with ``tlast`` and a short QPSK burst. None gets a
+       packet, MALFORMED counts them and the burst after each is decoded. LLR
+       beats outside a packet are ignored and not counted.
+     -
+   * - latency
+     - Eight links end failing bursts back to back, then eight clean bursts.
+       Every decision starts within 30,000 cycles of its last beat.
+     - DR-1
+   * - mpay_stall
+     - ``m_pay`` stalled past the lifetime: the buffers are freed while the
+       output is stalled, and the decision and three TIMEOUT notices arrive
+       once it moves.
+     - DR-6
+   * - notice_lost
+     - 32 failing frames fill the pool, ``m_pay`` is stalled until all 32
+       buffers time out, and one more frame times out while the 32 notices
+       wait. That notice is lost, counted in NOTICE_LOST and in the link's
+       timeout counter, and raises its interrupt cause. The 32 held notices
+       arrive once ``m_pay`` moves.
+     - DR-6
+   * - reset_traffic
+     - Reset while a burst, a LOAD, an increment and an ACK packet are all in
+       flight, and an APB read during reset. In the first cycle after reset a
+       burst and a LOAD start, both outputs are ready and an APB read begins.
+       The start beats must be taken in that cycle, and nothing from before
+       the reset may appear.
+     - DR-4
+   * - reset_storm
+     - Three resets at random points of back-to-back bursts and random host
+       commands, each followed by new traffic, and a last round that runs to
+       the end and compares the counters. Nothing from before a reset may
+       appear after it.
+     - DR-4
+   * - regs
+     - Reset values, ``pslverr`` for unmapped, unaligned and read-only
+       addresses and illegal values, byte strobes, a write without strobes,
+       IRQ_STATUS write-one-to-clear, the interrupt, COUNTER_CLEAR and counter
+       indices 13 to 15.
+     -
+   * - tx_storm
+     - 80 commands back to back on three slots behind a slow ``m_mod``, with
+       SEND, LOAD, RELEASE and cut LOADs mixed, so that a SEND is queued while
+       its slot is loaded again or released.
+     - transmit command order
+   * - storm
+     - 120 bursts back to back on six processes of two links with two
+       sequence numbers, mixing clean, failing, erased and noisy bursts, BPSK
+       and QPSK, every increment and malformed bursts, under ``m_pay``
+       backpressure, with MAX_TX and SHARE drawn at random. Operations on one
+       process follow each other as closely as admission allows.
+     - DR-2 as far as the ports reach, every HARQ rules row
+   * - random_clean
+     - Eight nodes, three frames each, Es/N0 from 3 to 8 dB, random host
+       commands with errors, backpressure on both outputs.
+     - no delivered payload differs from the one sent
+   * - random_noisy
+     - Eight nodes, five frames each, Es/N0 from 1 to 4 dB, with 15% of
+       symbols in impulse bursts, fades on 30% of bursts, 10% of bursts fully
+       erased, ``m_pay`` ready half the time and random host commands. The
+       pool runs out now and then, so BUSY and the shares are exercised.
+     - DR-5, no delivered payload differs from the one sent
+   * - random_deep
+     - Two nodes with twelve frames each started close together, so more
+       than eight frames are in flight on a link.
+     - DR-11
+
+Cover points
+------------
+
+The scoreboard samples these covergroups. Their bins are read from the coverage
+database, because Verilator does not report coverage from the testbench.
+
+.. list-table:: Covergroups
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+   * - rule
+     - each row of the HARQ rules table, and each decode outcome (pass, FAIL,
+       NACK, NACK naming after all five)
+   * - decision
+     - each packet type, each ACK rank, each increment named by NACK, counts 0
+       to 5 and above, the late, erased, abandoned and expired flags, and the
+       flag combinations that the rules allow (NACK and FAIL erased, NACK and
+       ACK abandoned, NACK erased and abandoned, ACK and FAIL expired)
+   * - burst
+     - each increment and an index above 4 crossed with BPSK and QPSK, each
+       malformed kind, bursts with erasures
+   * - command
+     - each command with and without error, cmd 0, cut LOADs
+   * - flow
+     - frames in flight on a link (up to 8 and more than 8), pool empty,
+       partly used and full at a decision, latency up to 12,000 cycles, up to
+       30,000 and beyond
+
+Not covered
+-----------
+
+These cases are left to unit tests, formal proofs or later work:
+
+- A burst and a timeout of its own buffer in the same cycle (DR-2) cannot be
+  placed from the ports.
+- Bursts resolved while a flush runs.
+- A configuration write while a burst is being resolved, and TICK_DIV written
+  below the running count.
+- Timeouts in the random runs, whose timing the model cannot place exactly.
+- A reset in the middle of the random runs, because the remote nodes do not
+  recover frames lost to it.
+- Counter saturation at 0xFFFF.

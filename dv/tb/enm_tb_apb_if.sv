@@ -1,0 +1,17 @@
+interface enm_tb_apb_if (
+    input logic clk
+);
+  import enm_pkg::*;
+
+  logic [ApbAddrW-1:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+endinterface

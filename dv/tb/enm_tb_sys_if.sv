@@ -1,0 +1,13 @@
+interface enm_tb_sys_if (
+    input logic clk
+);
+
+  logic   rst_n;
+  logic   irq;
+  longint cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial cycle = 0;
+
+endinterface
