@@ -36,9 +36,9 @@ coverage-report:
 		--exclusions dv/coverage_exclusions.txt --known dv/tests/known_issues.list \
 		--build $(BUILD)/coverage --jobs $(JOBS) --report-only
 
-ci: lint elab test mutants-ci
+ci: lint elab test mutants-ci coverage
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-models test-top model ber tables-check clean
+.PHONY: test-decoder all ci lint lint-verilator lint-slang lint-format elab test test-models test-top model ber tables-check clean
 
 all: lint elab test
 
@@ -74,10 +74,16 @@ $(MACRO_MODELS_CAT): $(MACRO_MODELS)
 	cat $^ > $@
 
 # test: model checks, then every listed simulation
-test: test-models test-top
+test: test-models test-decoder test-top
 
 test-models:
 	$(PYTHON) -m pytest -q dv/model
+
+test-decoder:
+	$(PYTHON) scripts/run_tests.py --list dv/tests/decoder.list --filelist dv/unit/decoder/tb_decoder.f \
+		--top tb_decoder --known dv/tests/known_issues.list --build $(BUILD)/test-decoder \
+		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)' \
+		--extra "$(abspath dv/model/enm_ref_decoder.c dv/model/enm_ref_dpi.c)"
 
 test-top:
 	$(PYTHON) scripts/run_tests.py --list dv/tests/top.list --filelist $(TB_LIST) \

@@ -205,9 +205,12 @@ def mutate_copy(row, folder):
     path = os.path.join(folder, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
+    # the row's line is found by its text, nearest to the recorded number
     number = int(row["line"])
-    if lines[number - 1].strip() != row["old"]:
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return "line gone"
+    number = min(matches, key=lambda match: abs(match - number))
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
