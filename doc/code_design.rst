@@ -202,3 +202,57 @@ plus the 0.25 dB that the fixed-point decoder is allowed. Every decoded
 payload is compared with the one sent, and a wrong payload with a passing CRC
 fails the run. The full run uses 10,000 frames a point, and ``--quick`` uses
 300 frames a point on every second grid point as a smoke test.
+
+Results
+~~~~~~~
+
+``make ber`` (10,000 frames a point, seed 1) gave the figures below. Every
+target was met, and no wrong payload was delivered.
+
+.. list-table:: Eb/N0 at 1% FER over AWGN
+   :header-rows: 1
+
+   * - Rate
+     - Floating point (dB)
+     - Fixed point (dB)
+     - Gap (dB)
+     - Target (dB)
+   * - 4/5
+     - 4.09
+     - 4.15
+     - 0.06
+     - at most 0.25
+   * - 2/3
+     - 3.64
+     - 3.67
+     - 0.03
+     - at most 0.25
+   * - 1/2
+     - 3.03
+     - 3.04
+     - 0.02
+     - at most 0.25
+   * - 2/5
+     - 2.92
+     - 2.92
+     - 0.00
+     - at most 0.25
+   * - 1/3
+     - 2.78
+     - 2.78
+     - -0.01
+     - at most 0.25
+
+.. list-table:: Erasure target
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - floating-point 99% point
+     - -0.43 dB
+   * - required Eb/N0 (plus the 0.25 dB allowance)
+     - -0.18 dB
+   * - frames decoded within five transmissions, fixed point
+     - 99.63% (target at least 99%)
+   * - frames decoded within five transmissions, floating point
+     - 99.65%
