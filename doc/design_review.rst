@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below is a case that failed on the
+plan, with its fix and the test or run that covers it. A second review of the
+plan added cases R2-1 to R2-3. Test names refer to the top-level test list
+unless another list or target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - DR-1
+     - Two links end bursts close together. The second waits for the only
+       decoder, so its decision comes about 43,000 cycles after its last LLR,
+       and eight bursts ending together take about 170,000.
+     - high
+     - The last beat of a burst is accepted only when no other burst is being
+       resolved, combined or decoded and the output has room, so every
+       decision follows its last accepted beat by one combine and one decode.
+       A faster decoder cannot match bursts arriving at the port's own rate.
+     - ``latency`` (eight links ending bursts together, all four candidates
+       failing)
+   * - DR-2
+     - A grant for a process and the lifetime expiry of its buffer fall in the
+       same cycle. The timeout frees the buffer and the grant combines into it
+       after another process has taken it.
+     - high
+     - One manager operation per cycle, the lock set by the grant's own
+       operation, no operation while another of the same process is in flight,
+       and a timeout checked again at its decision.
+     - ``expiry``; pipeline model of ``make model``
+   * - DR-3
+     - A process delivers sequence 3, seven frames fail, and the eighth new
+       frame reuses 3. It is taken for a duplicate and never delivered.
+     - high
+     - Any burst with another sequence number clears the delivery record. The
+       remaining case is stated in the interface specification.
+     - ``seq_wrap``; message model of ``make model``
+   * - DR-4
+     - A reset in the middle of a LOAD makes the block parse a payload word as
+       a command, and a cut ``m_pay`` packet is joined to the next one.
+     - medium-high
+     - A start bit on the first beat of every packet on all four streams;
+       receivers discard beats until the next start beat; decision packets
+       carry link, process and sequence number.
+     - ``reset_traffic``
+   * - DR-5
+     - Faded links hold all 32 buffers with failing decodes, and clear links
+       are refused for the whole lifetime.
+     - medium
+     - A per-link guaranteed share (register SHARE). A link beyond its share
+       takes a buffer only while the free buffers exceed the shares owed to
+       the other links.
+     - ``pool_exhaust``, ``harq_busy``
+   * - DR-6
+     - The host holds ``m_pay`` off past the lifetime. Decisions cannot leave,
+       buffers stay locked and are never freed.
+     - medium
+     - Decisions free their buffers without waiting for ``m_pay``; the output
+       holds decision packets and one payload, and admission keeps that room;
+       TIMEOUT notices wait for room without delaying the free.
+     - ``mpay_stall``
+   * - DR-7
+     - The fifth transmission arrives fully erased at a maximum count of 5, and
+       a NACK asks for a sixth. With all five received, an erased repeat has no
+       increment to name.
+     - medium
+     - Every counted transmission, erased ones included, is checked against the
+       maximum. NACKs name the lowest increment not received, then repeat from
+       increment 0 in order.
+     - ``harq_max_count``, ``harq_naming``
+   * - DR-8
+     - The lifetime passes during a decode that fails. A NACK asks for another
+       increment, but the buffer is freed and that increment is dropped as
+       late.
+     - medium
+     - A failed decode whose lifetime passed during the lock reports FAIL; a
+       passed one still delivers.
+     - ``expiry``
+   * - DR-9
+     - A node abandons a frame late in its lifetime and starts a new one on the
+       same process, which times out early because the buffer keeps its age.
+     - low-medium
+     - A restart resets the buffer's age, count and received mask.
+     - ``harq_restart``
+   * - DR-10
+     - Error rates measured on the RTL would need about 3 x 10^9 cycles.
+     - high
+     - Error rates come from the bit-exact fixed-point model, and the decoder
+       testbench shows the RTL equal to that model frame by frame.
+     - ``make ber``; decoder test list
+   * - DR-11
+     - With 8 processes a link and a round trip of seconds, a link can keep
+       only 8 frames in flight and loses most of its air time.
+     - medium
+     - 32 processes a link in a table RAM, and transmit slots shared by all
+       links.
+     - ``random_deep`` (more than 8 frames in flight on a link)
+   * - DR-12
+     - The required Eb/N0 was rounded up before the fixed-point allowance was
+       added, testing up to 0.5 dB above the model's point.
+     - medium
+     - The floating-point model states its interpolated 99% point and the
+       0.25 dB allowance is added once. The allowance itself is kept, because
+       a decoder that meets the 0.25 dB target may need it.
+     - ``make ber``
+   * - DR-13
+     - A 2,048-word soft-buffer macro leaves about 1.2 ns of the period after
+       its slow-corner clock-to-output.
+     - low
+     - 1,024-word macros and macro outputs registered in the RAM wrapper before
+       any multiplexer.
+     - ``make synth``
+   * - R2-1
+     - A new frame's first burst is fully erased. No row defines the process
+       state that follows, so either a stale buffer number is combined into or
+       a run of erased bursts never reaches FAIL.
+     - high
+     - A counting state holds the sequence number and count without a buffer.
+       A clean increment 0 then allocates or is refused as busy with the count
+       kept, and an erased increment 0 of another frame on an active process
+       frees its buffer and enters counting.
+     - ``harq_erased``
+   * - R2-2
+     - A node restarts its sequence numbering. Its new frames match the
+       delivery records, are acknowledged and never delivered.
+     - medium
+     - A per-link flush (register FLUSH) clears the link's delivery records and
+       frees its buffers, and software flushes before it takes traffic from a
+       restarted node.
+     - ``flush``
+   * - R2-3
+     - A LOAD to a valid slot is cut after 10 words. The slot holds a mixed
+       payload that a later SEND transmits with a valid CRC.
+     - high
+     - The slot is marked empty when the LOAD header is accepted and valid only
+       after exactly 32 words ending with the last beat; a cut or wrong-length
+       LOAD is a command error and sends nothing.
+     - ``tx_errors``

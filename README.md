@@ -60,11 +60,55 @@ target can also be run alone.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped build, and a check that the generated code tables match their generator |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, Verible formatting, and a check that the generated code tables match their generator |
 | `make elab` | elaboration checks for latches, combinational loops and undriven or multiply driven nets |
-| `make test` | reference model tests, then every test of the top-level list in the simulator |
-| `make mutants` | every row of the mutant table, each applied to a copy of the design |
+| `make test` | reference model tests, the decoder testbench against the bit-exact model, then every top-level test in the simulator |
+| `make mutants-ci` | the mutant table, each row applied to a copy of the design and run against its test |
+| `make coverage` | line and branch coverage of the RTL over the top-level tests, in Verilator |
 | `make model` | the Murphi models (outside CI) |
-| `make ber` | error-rate targets from the bit-exact and floating-point models (outside CI) |
+| `make ber` | error-rate targets from the bit-exact and floating-point models (outside CI, about 40 minutes) |
+| `make synth` | synthesis of the whole design at the slow corner with the SRAM macros (outside CI) |
+
+Each simulation starts from a random register state drawn from its seed. CI
+installs what it uses (`.ci/run`) and runs `make ci`.
 
 The tools and their versions are listed in `tools/`.
+
+## Measured results
+
+| Target | Result | Limit | Measured by |
+| --- | --- | --- | --- |
+| decision after the last LLR of a burst, worst case (all four candidates failing, eight links ending bursts together) | 22,486 cycles | 30,000 cycles | `make test` (`latency`) |
+| fixed point against floating point at 1% FER, worst of the five rates | 0.06 dB (rate 4/5) | 0.25 dB | `make ber` |
+| frames decoded within five transmissions, 10% of each erased in bursts, at the model's required Eb/N0 of -0.18 dB | 99.63% | at least 99% | `make ber` |
+| delivered payloads that differ from the one sent | none | none | `make test` (random runs), `make ber` |
+| RTL decoder against the bit-exact model | every frame equal (1,500 noisy frames, five rates) | equal | `make test` (decoder list) |
+| line and branch coverage of the RTL | 99.5% lines, 99.0% branches, 105 of 105 cover bins | 90% | `make coverage` |
+| mutants killed | 24 of 30 | 30, at most two waived | `make mutants-ci` |
+| setup slack at 96 MHz, slow corner | +0.39 ns (120,569 cells, 5.70 mm² with 3.68 mm² of macros) | no negative slack | `make synth` |
+
+The per-rate error figures are in the code design section of the documents, and
+the synthesis figures by unit in the synthesis section.
+
+## Known issues
+
+- Six mutants survive their tests (M01, M05, M08, M11, M27 and M30 of the
+  mutant table). M01 halves the m_mod beat rate, which no test measures. M05
+  drops the error on a write to NOTICE_LOST, which no test makes. M08 swaps
+  first-arrival writes and chase adds, which the tests do not tell apart
+  because a buffer's stale words are not yet made visible by any test. M11 and
+  M30 change reset values of registers that are loaded before use, and M27
+  changes a saturation compare at its limit; these three look equivalent but
+  are not yet proved so.
+- A burst meeting a timeout of its own buffer in the same cycle (design review
+  DR-2) cannot be placed from the ports. It is covered by the Murphi pipeline
+  model only.
+- Place and route, equivalence checks of netlists and the gate-level
+  simulation (`make pnr`) are not set up. Hold timing has not been checked;
+  a static timing run of the synthesized netlist showed about 0.6 ns of hold
+  shortfall at the macro data inputs, which layout must repair.
+- The elaboration check warns twice about array reads that could pass the
+  end of an array (the manager's received mask indexed by the increment, and
+  the 33-word path-buffer lanes). Both indices are bounded by the design.
+- No test resolves a burst while a flush runs, writes configuration while
+  buffers age, or drives a counter to saturation.
