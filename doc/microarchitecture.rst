@@ -329,6 +329,12 @@ read data arrives two cycles after the request for every RAM.
      - 2,048 x 1
      - flops
 
+The macros are no deeper than 1,024 words because a 2,048-word macro leaves
+only about 1.2 ns of the period after its slow-corner clock-to-output. At the
+slow corner the 1,024-word macros used here have a clock-to-output of 7.12 to
+7.34 ns and the 256-word macros 5.19 to 5.22 ns, which leaves at least 2.69 ns
+of slack at the wrapper's output register (``make synth``).
+
 Soft-buffer words hold 10 LLRs, LLR :math:`i` in bits :math:`6i + 5` to
 :math:`6i`, for mother positions :math:`10w` to :math:`10w + 9` of word
 :math:`w`. Buffer :math:`b` starts at word :math:`320b` and uses 317 words.
