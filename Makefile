@@ -36,7 +36,7 @@ coverage-report:
 		--exclusions dv/coverage_exclusions.txt --known dv/tests/known_issues.list \
 		--build $(BUILD)/coverage --jobs $(JOBS) --report-only
 
-ci: lint elab test mutants-ci coverage
+ci: lint elab test mutants-ci coverage formal
 
 .PHONY: test-decoder all ci lint lint-verilator lint-slang lint-format elab test test-models test-top model ber tables-check clean
 
@@ -89,6 +89,18 @@ test-top:
 	$(PYTHON) scripts/run_tests.py --list dv/tests/top.list --filelist $(TB_LIST) \
 		--top enm_tb_top --known dv/tests/known_issues.list --build $(BUILD)/test \
 		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)'
+
+# formal: manager proofs at reduced sizes, one SymbiYosys task after another
+FORMAL_TASKS := own bound free reach
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for task in $(FORMAL_TASKS); do \
+		echo "== formal $$task"; \
+		(cd formal && sby -f enm_sbm.sby -d $(abspath $(BUILD))/formal/$$task $$task); \
+	done
 
 # model: the Murphi models, outside CI
 model:
