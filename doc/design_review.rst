@@ -35,7 +35,9 @@ unless another list or target is named.
      - One manager operation per cycle, the lock set by the grant's own
        operation, no operation while another of the same process is in flight,
        and a timeout checked again at its decision.
-     - ``expiry``; pipeline model of ``make model``
+     - pipeline model of ``make model``; exclusive ownership and lock proofs
+       of ``make formal``; ``expiry`` for the lifetime passing during a
+       decode. The same-cycle case cannot be placed from the ports.
    * - DR-3
      - A process delivers sequence 3, seven frames fail, and the eighth new
        frame reuses 3. It is taken for a duplicate and never delivered.
@@ -66,7 +68,8 @@ unless another list or target is named.
      - Decisions free their buffers without waiting for ``m_pay``; the output
        holds decision packets and one payload, and admission keeps that room;
        TIMEOUT notices wait for room without delaying the free.
-     - ``mpay_stall``
+     - ``mpay_stall``, ``notice_lost``; freeing proof of ``make formal``
+       with ``m_pay`` unconstrained, bounded to 80 cycles from reset
    * - DR-7
      - The fifth transmission arrives fully erased at a maximum count of 5, and
        a NACK asks for a sixth. With all five received, an erased repeat has no

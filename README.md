@@ -55,7 +55,7 @@ block runs on one 96 MHz clock and targets IHP SG13G2.
 ## Running
 
 `make ci` is the test command. It runs lint, the elaboration checks, the model
-and simulation tests, and the mutants whose units have passing tests. Each
+and simulation tests, the mutants, coverage and the formal proofs. Each
 target can also be run alone.
 
 | Target | What it does |
@@ -67,6 +67,7 @@ target can also be run alone.
 | `make coverage` | line and branch coverage of the RTL over the top-level tests, in Verilator |
 | `make model` | the Murphi models (outside CI) |
 | `make ber` | error-rate targets from the bit-exact and floating-point models (outside CI, about 40 minutes) |
+| `make formal` | SymbiYosys proofs of the soft-buffer manager at reduced sizes |
 | `make synth` | synthesis of the whole design at the slow corner with the SRAM macros (outside CI) |
 
 Each simulation starts from a random register state drawn from its seed. CI
@@ -102,7 +103,10 @@ the synthesis figures by unit in the synthesis section.
   are not yet proved so.
 - A burst meeting a timeout of its own buffer in the same cycle (design review
   DR-2) cannot be placed from the ports. It is covered by the Murphi pipeline
-  model only.
+  model and by the ownership proofs, not by a simulation.
+- The proof that every allocated buffer is freed within its bound after the
+  lifetime is bounded to 80 cycles from reset at reduced sizes (`make formal`);
+  the ownership, lock and decision proofs are unbounded.
 - Place and route, equivalence checks of netlists and the gate-level
   simulation (`make pnr`) are not set up. Hold timing has not been checked;
   a static timing run of the synthesized netlist showed about 0.6 ns of hold
