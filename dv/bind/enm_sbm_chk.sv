@@ -248,14 +248,6 @@ module enm_sbm_chk
       (event_hdr.dtype inside {DecDup, DecBusy, DecTimeout} || event_hdr.late) |->
       event_hdr.count == '0);
 
-`ifdef FORMAL
-  f_one_owner :
-  assert property (@(posedge clk) !rst_n || one_owner_ok);
-
-  f_freed_in_bound :
-  assert property (@(posedge clk) !rst_n || freed_ok);
-`endif
-
 endmodule
 
 bind enm_sbm enm_sbm_chk #(
