@@ -8,8 +8,8 @@ PDK's standard cell library and the Liberty models of the SRAM macros that
 estimate, so no wire-load model is used. The seven units are kept as modules,
 which gives the area of each unit and lets layout take them one at a time. The
 netlist, the reports and a summary (``summary.txt``) are written to
-``build/synth``. The tool that runs this step is named in ``tools/README.rst``,
-and its script is ``tools/synth.tcl``.
+``build/synth``. The tool that runs this step is named in the Tools document of
+the tool folder, which also holds the synthesis script.
 
 Constraints
 -----------
