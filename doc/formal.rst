@@ -253,7 +253,7 @@ Every property is also written as a concurrent assertion for simulation. The
 manager's bound checker holds most of them (one owner, table and pool
 agreement, grant of free buffers, frees of owned and unlocked buffers, locks,
 the used count, the decision and bank bookkeeping, and the job's buffer).
-``formal/enm_sbm_sva.sv`` holds the rest and is bound to ``enm_sbm`` in the same
+``dv/bind/enm_sbm_sva.sv`` holds the rest and is bound to ``enm_sbm`` in the same
 way, with the specification's bound of 30,000 cycles.
 
 .. list-table:: Simulation assertions in ``enm_sbm_sva``

@@ -6,4 +6,4 @@ enm_vit_core_chk.sv
 enm_list_chk.sv
 enm_sbm_combine_chk.sv
 enm_sbm_chk.sv
-../../formal/enm_sbm_sva.sv
+enm_sbm_sva.sv
