@@ -168,6 +168,38 @@ The limit of the interface specification is 30,000 cycles. The top-level
 latency test measures the whole path from the last beat to the decision
 packet.
 
+Handshake rules
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Rule
+   * - ``enm_burst_if``
+     - ``bank_free`` comes at least one cycle after the descriptor's handshake
+       and frees the bank of the burst in flight. ``admit`` is low from the
+       descriptor's handshake until its decision event has been sent, while a
+       descriptor waits, and in the cycle an event is sent.
+   * - ``enm_trace_if``
+     - A start counts only in a cycle where ``idle`` is high, and a forward
+       pass wins over a trace in the same cycle. The buffer and mask are taken
+       at ``fwd_start`` and serve every trace of the decode. ``fwd_done`` is a
+       one-cycle pulse in the first cycle ``idle`` is high again, and ``idle``
+       rises the cycle after ``node_last``.
+   * - ``enm_cand_if``
+     - ``rank`` carries the list rank minus one, as in the decision header.
+       ``final_cand`` is high on every word of the fourth candidate. The
+       verdict has no delay limit, and nothing is presented between word 32
+       and its verdict.
+   * - ``enm_job_if``
+     - A job is over at its final verdict (a pass or the fourth failure). The
+       manager offers the next job only after the outcome of the previous one.
+   * - ``enm_event_if``
+     - An event of type 0 only updates counters (a frame abandoned by a
+       flush) and sends no packet. ``room`` is registered, so it reflects
+       events up to the previous cycle.
+
 Code tables
 -----------
 
