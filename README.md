@@ -115,4 +115,15 @@ the synthesis figures by unit in the synthesis section.
   end of an array (the manager's received mask indexed by the increment, and
   the 33-word path-buffer lanes). Both indices are bounded by the design.
 - No test resolves a burst while a flush runs, writes configuration while
-  buffers age, or drives a counter to saturation.
+  buffers age, or drives a counter to saturation. Random runs never place a
+  burst in the same cycle as a timeout or a release, and timeouts occur only in
+  the directed tests.
+- A later list path that merges back onto its parent's route offers the
+  parent's nodes again, so two candidates can start at the same node and take
+  two of the three list entries. The reference model does the same, so
+  results stay bit-exact, but the list can be less useful than it could be.
+- The decoder testbench checks the decode budget exactly only in runs without
+  refused reads, it sees repeated increments only as saturated LLRs, and no
+  test offers a job while a decode runs.
+- Every increment of the current code tables has an even length, so the odd
+  last beat of a QPSK burst cannot be tested at the top level.
