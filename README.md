@@ -79,7 +79,8 @@ The tools and their versions are listed in `tools/`.
 
 | Target | Result | Limit | Measured by |
 | --- | --- | --- | --- |
-| decision after the last LLR of a burst, worst case (all four candidates failing, eight links ending bursts together) | 22,486 cycles | 30,000 cycles | `make test` (`latency`) |
+| decision after the last LLR of a burst, all four candidates failing and eight links ending bursts together | 21,734 cycles | 30,000 cycles | `make test` (`latency`) |
+| decision after the last LLR of a burst, worst over every top-level test | 22,342 cycles | 30,000 cycles | `make test` |
 | fixed point against floating point at 1% FER, worst of the five rates | 0.06 dB (rate 4/5) | 0.25 dB | `make ber` |
 | frames decoded within five transmissions, 10% of each erased in bursts, at the model's required Eb/N0 of -0.18 dB | 99.63% | at least 99% | `make ber` |
 | delivered payloads that differ from the one sent | none | none | `make test` (random runs), `make ber` |
