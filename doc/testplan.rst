@@ -230,6 +230,25 @@ folder. The review cases are those of the design review record.
        backpressure, with MAX_TX and SHARE drawn at random. Operations on one
        process follow each other as closely as admission allows.
      - DR-2 as far as the ports reach, every HARQ rules row
+   * - regs_read_only
+     - Writes of all ones and all zeros to every read-only register, with the
+       counters non-zero: each write completes with ``pslverr`` and changes
+       nothing.
+     -
+   * - tx_ready_after_valid
+     - A sink that raises ``m_mod_tready`` only after it sees ``tvalid``, as
+       AXI4-Stream allows, receives a loaded frame and its other four
+       increments.
+     - transmit path end to end
+   * - harq_stale_buffer
+     - A buffer that held a delivered frame is reused by a frame with another
+       payload and noisy later increments, so first arrivals must overwrite
+       the stale words.
+     - combining never touches another process's buffer
+   * - harq_chase
+     - Two weak copies of increment 0, chosen with the decoder model so that
+       only their sum decodes: NACK after the first, ACK after the repeat.
+     - chase combining of repeated increments
    * - random_clean
      - Eight nodes, three frames each, Es/N0 from 3 to 8 dB, random host
        commands with errors, backpressure on both outputs.

@@ -55,6 +55,10 @@ package enm_tb_tests_pkg;
         "tx_storm": tx_storm();
         "storm": storm();
         "reset_storm": reset_storm();
+        "regs_read_only": regs_read_only();
+        "tx_ready_after_valid": tx_ready_after_valid();
+        "harq_stale_buffer": harq_stale_buffer();
+        "harq_chase": harq_chase();
         default:
         if (name.substr(0, 5) == "random") random_traffic();
         else tb_error($sformatf("no test named %s", name));
@@ -984,6 +988,134 @@ package enm_tb_tests_pkg;
       env.model.clear_counters();
       env.check_reg(RegCounterBase + 4 * CntLate, 0, "late counter after clear");
       env.check_reg(RegFlush, 0, "FLUSH");
+      env.final_check();
+    endtask
+
+    // every read-only register refuses a write and keeps its value
+    task regs_read_only();
+      bit [31:0] previous;
+      bit [ApbAddrW-1:0] read_only[$] = '{
+          RegVersion, RegPool, RegMalformed, RegTxError, RegNoticeLost,
+          RegCounterBase, RegCounterBase + 12'h0C4
+      };
+
+      env.set_irq_enable(1 << IrqLate);
+      step(clean, 1, 2, 0, 3, random_payload(), DecNack, 0);
+      foreach (read_only[i]) begin
+        env.read_reg(read_only[i], previous);
+        env.write_reg(read_only[i], 32'hFFFF_FFFF, 1);
+        env.write_reg(read_only[i], 32'h0, 1);
+        env.check_reg(read_only[i], previous, $sformatf("read-only register %h after a write",
+                                                        read_only[i]));
+      end
+      env.final_check();
+    endtask
+
+    // a sink that raises tready only in answer to tvalid
+    task tx_ready_after_valid();
+      enm_tx_command c;
+      process driver;
+      int earlier;
+
+      // the monitor still drives tready low at every rising edge, so the answer is
+      // driven at the falling edge and overrides it until the next sample
+      env.mod_monitor.loopback = 1;
+      env.mod_monitor.ready_percent = 0;
+      fork
+        begin
+          driver = process::self();
+          forever begin
+            bit offered;
+            bit taken;
+            @(posedge env.sys.clk);
+            offered = env.mod_monitor.vif.tvalid;
+            taken = offered && env.mod_monitor.vif.tready;
+            @(negedge env.sys.clk);
+            env.mod_monitor.vif.tready = offered && !taken;
+          end
+        end
+      join_none
+      wait (driver != null);
+
+      c = command(CmdLoad, 12, 0, 5, 3, 9);
+      earlier = env.scoreboard.log.size();
+      env.host.send(c);
+      env.wait_quiet(200000);
+      check_last(earlier, DecAck);
+      for (int k = 1; k < NumIncs; k++) begin
+        earlier = env.scoreboard.log.size();
+        env.host.send(command(CmdSend, 12, k));
+        env.wait_quiet(200000);
+        check_last(earlier, DecDup);
+      end
+
+      driver.kill();
+      env.mod_monitor.ready_percent = 80;
+      env.final_check();
+    endtask
+
+    // a buffer freed by one frame and taken by the next holds the old frame's words
+    task harq_stale_buffer();
+      payload_t old_payload = random_payload();
+      payload_t new_payload = random_payload();
+      enm_channel moderate = clean.copy();
+      moderate.noisy = 1;
+      moderate.esn0_db = 3.0;
+
+      step(junk, 5, 1, 1, 0, old_payload, DecNack, 1);
+      for (int k = 1; k < NumIncs && last_type() != DecAck; k++) begin
+        env.demod.send(burst(clean, 5, 1, 1, k, old_payload));
+        env.wait_quiet();
+      end
+      if (last_type() != DecAck) tb_error("first frame not delivered");
+
+      step(junk, 5, 1, 2, 0, new_payload, DecNack, 1);
+      for (int k = 1; k < NumIncs && last_type() != DecAck; k++) begin
+        env.demod.send(burst(moderate, 5, 1, 2, k, new_payload));
+        env.wait_quiet();
+      end
+      env.final_check();
+    endtask
+
+    // two faint copies of increment 0 that decode only when added
+    task harq_chase();
+      payload_t p = random_payload();
+      enm_channel faint = clean.copy();
+      enm_harq_model trial = new();
+      enm_burst first_copy;
+      enm_burst second_copy;
+      bit found = 0;
+
+      faint.noisy = 1;
+      faint.esn0_db = 2.0;
+      for (int attempt = 0; attempt < 400 && !found; attempt++) begin
+        bit [1:0] single;
+        bit both;
+        first_copy = burst(faint, 6, 0, 3, 0, p);
+        second_copy = burst(faint, 6, 0, 3, 0, p);
+        trial.restart(0, 0);
+        trial.combine(0, first_copy, 1);
+        single[0] = enm_decoder_ref::predict(trial.combined[0], NumIncs'(1)).pass;
+        trial.restart(0, 0);
+        trial.combine(0, second_copy, 1);
+        single[1] = enm_decoder_ref::predict(trial.combined[0], NumIncs'(1)).pass;
+        trial.combine(0, first_copy, 0);
+        both = enm_decoder_ref::predict(trial.combined[0], NumIncs'(1)).pass;
+        found = !single[0] && !single[1] && both;
+        if (single != 2'b00) faint.esn0_db -= 0.1;
+        else if (!both) faint.esn0_db += 0.1;
+      end
+      if (!found) begin
+        tb_error("no pair of copies that decodes only when added");
+        return;
+      end
+
+      env.demod.send(first_copy);
+      env.wait_quiet();
+      check_last(0, DecNack, 1);
+      env.demod.send(second_copy);
+      env.wait_quiet();
+      check_last(1, DecAck);
       env.final_check();
     endtask
 
