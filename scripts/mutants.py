@@ -13,6 +13,8 @@ FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "exp
 UNITS = ["ingest", "sbm", "viterbi", "list", "feedback", "transmit", "control"]
 COUNT = 30
 SEED = "enamel-harq-mutants"
+# expectations that are settled outside simulation
+NOT_RUN = ("equivalent", "waived")
 
 # fault operators, tried in this order on a drawn line; the first that applies is taken
 OPERATORS = [
@@ -252,10 +254,18 @@ def run_row(row, args):
 def run(args):
     rows = read_table()
     selected = [row for row in rows if (args.all or row["ci"] == "yes")]
-    if args.ids:
-        selected = [row for row in rows if row["id"] in args.ids.split(",")]
+    requested = set(args.ids.split(",")) if args.ids else set()
+    if requested:
+        selected = [row for row in rows if row["id"] in requested]
     if not selected:
         sys.exit("no mutant selected")
+
+    # a row proved equivalent or waived is reported, and run only when named
+    skipped = [row for row in selected if row["expect"] in NOT_RUN and row["id"] not in requested]
+    selected = [row for row in selected if row not in skipped]
+    for row in skipped:
+        print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['expect']}, not run", flush=True)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(lambda row: run_row(row, args), selected))
     worse = []
@@ -263,11 +273,16 @@ def run(args):
         expected = row.get("expect") or "killed"
         note = "" if verdict == expected else f" (expected {expected})"
         print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {verdict}{note}", flush=True)
-        if verdict != "killed" and (expected == "killed" or verdict != "survived"):
+        if verdict not in ("killed", "survived"):
+            worse.append(row["id"])
+        elif verdict == "survived" and expected == "killed":
+            worse.append(row["id"])
+        elif verdict == "killed" and expected == "equivalent":
             worse.append(row["id"])
     killed = sum(1 for verdict in verdicts if verdict == "killed")
-    print(f"killed {killed} of {len(selected)}; listed survivors are known issues in the table")
-    print(f"{len(selected) - len(worse)} passed, {len(worse)} failed")
+    print(f"killed {killed} of {len(selected)} run; {len(skipped)} not run (equivalent or waived); "
+          "listed survivors are known issues in the table")
+    print(f"{len(selected) + len(skipped) - len(worse)} passed, {len(worse)} failed")
     sys.exit(1 if worse else 0)
 
 
