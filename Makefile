@@ -38,7 +38,7 @@ coverage-report:
 
 ci: lint elab test mutants-ci coverage formal
 
-.PHONY: test-decoder all ci lint lint-verilator lint-slang lint-format elab test test-models test-top model ber tables-check clean
+.PHONY: mutants-equiv test-decoder all ci lint lint-verilator lint-slang lint-format elab test test-models test-top model ber tables-check clean
 
 all: lint elab test
 
@@ -125,6 +125,9 @@ mutants-ci:
 mutants:
 	$(PYTHON) scripts/mutants.py run --all --sim-cmd '$(SIM_CMD)' \
 		--build $(abspath $(BUILD))/mutants
+
+mutants-equiv:
+	$(PYTHON) dv/mutants/eqy/prove.py M11 M27 M30
 
 clean:
 	rm -rf $(BUILD)

@@ -67,6 +67,7 @@ target can also be run alone.
 | `make coverage` | line and branch coverage of the RTL over the top-level tests, in Verilator |
 | `make model` | the Murphi models (outside CI) |
 | `make ber` | error-rate targets from the bit-exact and floating-point models (outside CI, about 40 minutes) |
+| `make mutants-equiv` | eqy proofs that the three equivalent mutant rows cannot change an output (outside CI, about 9 minutes) |
 | `make formal` | SymbiYosys proofs of the soft-buffer manager at reduced sizes |
 | `make synth` | synthesis of the whole design at the slow corner with the SRAM macros (outside CI) |
 
@@ -86,7 +87,7 @@ The tools and their versions are listed in `tools/`.
 | delivered payloads that differ from the one sent | none | none | `make test` (random runs), `make ber` |
 | RTL decoder against the bit-exact model | every frame equal (1,500 noisy frames, five rates) | equal | `make test` (decoder list) |
 | line and branch coverage of the RTL | 99.5% lines, 99.0% branches, 105 of 105 cover bins | 90% | `make coverage` |
-| mutants killed | 24 of 30 | 30, at most two waived | `make mutants-ci` |
+| mutants | 27 of 30 killed by their tests, 3 proved equivalent with eqy, none waived | every row killed or proved equivalent, at most two waived | `make mutants-ci`, `make mutants-equiv` |
 | setup slack at 96 MHz, slow corner | +0.39 ns (120,569 cells, 5.70 mm² with 3.68 mm² of macros) | no negative slack | `make synth` |
 
 The per-rate error figures are in the code design section of the documents, and
@@ -94,14 +95,6 @@ the synthesis figures by unit in the synthesis section.
 
 ## Known issues
 
-- Six mutants survive their tests (M01, M05, M08, M11, M27 and M30 of the
-  mutant table). M01 halves the m_mod beat rate, which no test measures. M05
-  drops the error on a write to NOTICE_LOST, which no test makes. M08 swaps
-  first-arrival writes and chase adds, which the tests do not tell apart
-  because a buffer's stale words are not yet made visible by any test. M11 and
-  M30 change reset values of registers that are loaded before use, and M27
-  changes a saturation compare at its limit; these three look equivalent but
-  are not yet proved so.
 - A burst meeting a timeout of its own buffer in the same cycle (design review
   DR-2) cannot be placed from the ports. It is covered by the Murphi pipeline
   model and by the ownership proofs, not by a simulation.
