@@ -1014,7 +1014,7 @@ package enm_tb_tests_pkg;
     // a sink that raises tready only in answer to tvalid
     task tx_ready_after_valid();
       enm_tx_command c;
-      process driver;
+      std::process driver;
       int earlier;
 
       // the monitor still drives tready low at every rising edge, so the answer is
@@ -1023,7 +1023,7 @@ package enm_tb_tests_pkg;
       env.mod_monitor.ready_percent = 0;
       fork
         begin
-          driver = process::self();
+          driver = std::process::self();
           forever begin
             bit offered;
             bit taken;
