@@ -1,0 +1,204 @@
+Doppler front end arithmetic
+============================
+
+This section defines every computed value of the front end in integers, so
+that the bit-exact model and the RTL agree on every output beat. Shifts of
+signed values are arithmetic (``>>>`` rounds toward minus infinity). ``sat(v,
+W)`` clamps ``v`` to the range of a W-bit two's complement number. Products
+and sums are exact unless a rounding or truncation is written. Times are
+sample counts modulo :math:`2^{32}`, positions are counts with 16 fraction
+bits modulo :math:`2^{48}`, and phases are fractions of a turn in units of
+:math:`2^{-32}`, modulo :math:`2^{32}`. The constant tables (filter, Farrow
+coefficients, CORDIC angles) come from the design script and are part of this
+specification.
+
+CORDIC
+------
+
+One CORDIC is used in three places. It takes a vector :math:`(x, y)` of W-bit
+signed values, an angle :math:`z` of 32 bits, and runs 16 iterations on
+(W + 2)-bit signed registers. The angle table is
+:math:`A_i = \mathrm{round}(\arctan(2^{-i}) \cdot 2^{32} / 2\pi)` for
+:math:`i = 0 \ldots 15`.
+
+Rotation mode. If bits 31:30 of :math:`z` are 01 or 10, the vector is first
+negated and :math:`2^{31}` is subtracted from :math:`z`. Then for each
+:math:`i`, with :math:`z` read as signed:
+
+* :math:`z \geq 0`: :math:`x' = x - (y \ggg i)`, :math:`y' = y + (x \ggg i)`,
+  :math:`z' = z - A_i`
+* :math:`z < 0`: :math:`x' = x + (y \ggg i)`, :math:`y' = y - (x \ggg i)`,
+  :math:`z' = z + A_i`
+
+Vectoring mode (magnitude). If :math:`x < 0`, the vector is first negated.
+Then for each :math:`i`:
+
+* :math:`y < 0`: :math:`x' = x - (y \ggg i)`, :math:`y' = y + (x \ggg i)`
+* :math:`y \geq 0`: :math:`x' = x + (y \ggg i)`, :math:`y' = y - (x \ggg i)`
+
+The magnitude is the final :math:`x`. Both modes leave the gain
+:math:`G \approx 1.6468` in the result, which the users below absorb. The
+serial CORDIC finishes exactly 17 cycles after its start.
+
+Serial divider
+--------------
+
+Every division is an unsigned restoring division of a numerator of at most 60
+bits by a divisor of at most 32 bits, giving :math:`\lfloor n / d \rfloor`,
+one quotient bit a cycle. It finishes exactly 61 cycles after its start. A
+zero divisor gives all ones, and no use below can produce one.
+
+Down-conversion (ddc)
+---------------------
+
+Input sample :math:`m` (counted from reset) is :math:`x_m`, 16 bits. The NCO
+phase is :math:`\phi_0 = 0` and :math:`\phi_{m+1} = \phi_m + \mathrm{CARRIER}`,
+with CARRIER read at sample :math:`m`. The mixer rotates
+:math:`(4 x_m, 0)` (W = 18) by :math:`-\phi_m` (the 32-bit two's complement
+negation) and rounds both outputs to
+:math:`u = (v + 4) \ggg 3`, which fits 16 bits.
+
+The low-pass filter has 48 taps :math:`h_0 \ldots h_{47}`, 16-bit signed, with
+a DC gain of :math:`2^{16}`. Its delay line starts at zero after reset. Every
+fourth input sample (:math:`m = 3, 7, 11, \ldots`) produces a baseband sample
+
+.. math::
+
+   s = \mathrm{sat}\Bigl(\bigl(\textstyle\sum_{k=0}^{47} h_k u_{m-k} + 2^{14}\bigr) \ggg 15,\ 16\Bigr)
+
+for I and Q alike, with :math:`u_j = 0` for :math:`j < 0`. An input sample
+dropped by the FIFO is not an input sample in this numbering.
+
+Correlation (corr)
+------------------
+
+The replica has :math:`R` entries :math:`r_k = (r^I_k, r^Q_k)`, 8 bits each,
+entry 0 first in time. For the baseband sample with count :math:`n` and the
+window :math:`x_k = s_{n-R+1+k}`:
+
+.. math::
+
+   c^I = \sum_k (r^I_k x^I_k + r^Q_k x^Q_k), \qquad
+   c^Q = \sum_k (r^I_k x^Q_k - r^Q_k x^I_k)
+
+.. math::
+
+   E_w = \sum_k \bigl((x^I_k)^2 + (x^Q_k)^2\bigr), \qquad
+   E_r = \sum_k \bigl((r^I_k)^2 + (r^Q_k)^2\bigr)
+
+:math:`E_r` is measured once when ENABLE is set. The reported correlation is
+:math:`C^I = \mathrm{sat}((c^I + 2^{15}) \ggg 16, 18)` and the same for
+:math:`C^Q`, and the metric is :math:`M = (C^I)^2 + (C^Q)^2` (36 bits). The
+sample is above the threshold when
+
+.. math::
+
+   M \cdot 2^{16} \geq \mathrm{THRESHOLD} \cdot \lfloor E_r E_w / 2^{32} \rfloor
+
+Clusters and arrivals (sync)
+----------------------------
+
+The sync unit sees the processed samples in order. :math:`M(n)` is the metric
+of sample :math:`n`, and is 0 for a sample before the first processed one
+since detection started. Sample :math:`k` is an arrival when it is above the
+threshold, :math:`M(k) > M(k-1)` and :math:`M(k) \geq M(k+1)`.
+
+With no cluster open, a sample above the threshold opens one at
+:math:`\mathit{start} = n` with :math:`\mathit{end} = n + \mathrm{CLUSTER\_SPAN}
+- 1`. At sample :math:`n = \mathit{end} + 1`, if :math:`M(n) > M(\mathit{end})`
+the end moves to :math:`n`, and otherwise the cluster completes with the
+arrivals in :math:`\mathit{start} \ldots \mathit{end}`. After a completion at
+sample :math:`n`, that sample opens a new cluster if it is above the
+threshold.
+
+The candidates are the first 8 arrivals and the strongest arrival (largest
+:math:`M`, the earliest of equals). The reference arrival :math:`t` is the
+earliest candidate with :math:`M(t) \cdot 2^{16} \geq \mathrm{REF\_RATIO}
+\cdot M_{max}`, where :math:`M_{max}` is the strongest metric. The cluster's
+history entry holds :math:`t`, the magnitudes :math:`A_{-}, A_0, A_{+}` of
+:math:`(C^I, C^Q)` at samples :math:`t - 1, t, t + 1` (vectoring CORDIC,
+W = 18, 20-bit results), :math:`M_{max}`, and :math:`E_w(t)`. A cluster with
+no arrival is discarded.
+
+Pairing
+-------
+
+At a completion the copied registers give, for each class :math:`c` with
+:math:`D_c \neq 0`, the tolerance
+:math:`\tau_c = \lfloor D_c \cdot \mathrm{DOPPLER\_TOL} / 2^{20} \rfloor + 2`,
+and the ageing span :math:`S = \max_c (D_c + \tau_c)` (0 with no class in use).
+The history entries are tried from the oldest. For entry :math:`e` the spacing
+is :math:`d = t_{new} - t_e`, and class :math:`c` fits when
+:math:`D_c - \tau_c \leq d \leq D_c + \tau_c`. The first entry with a fitting
+class pairs, with the lowest fitting class. That entry and every later entry
+leave the history and the new cluster is not stored. With no fitting entry the
+new cluster is stored as the newest, after the oldest leaves (counted
+unpaired) if the history held 8.
+
+Ageing. After each processed sample :math:`n` (and its completion, if any),
+with :math:`b` the start of the open cluster or :math:`n + 1` if none is open,
+the oldest entry leaves and is counted unpaired when :math:`b - t_e > S`, at
+most one entry per sample. The span :math:`S` is the one computed at the last
+completion, or when detection started.
+
+Refinement. For each cluster of the pair, with :math:`p = A_{+} - A_{-}` and
+:math:`q = 2(2A_0 - A_{-} - A_{+})`: if :math:`q \leq 0` the fraction is 0,
+otherwise :math:`f = \min(\lfloor |p| \cdot 2^{16} / q \rfloor, 2^{15})`
+carrying the sign of :math:`p`. The refined time is :math:`T = t \cdot 2^{16}
++ f` (48 bits). The first cluster gives :math:`T_1`, the second :math:`T_2`.
+
+Scale and start. With :math:`\delta = T_2 - T_1` (modulo :math:`2^{48}`, less
+than :math:`2^{30}`) and :math:`D` of the paired class:
+
+.. math::
+
+   \mathit{step} = \lfloor \delta \cdot 2^{14} / D \rfloor, \qquad
+   a = \lfloor D \cdot 2^{46} / \delta \rfloor - 2^{30}
+
+.. math::
+
+   \mathit{start} = T_1 + \bigl(L \cdot \mathit{step} \ggg 14\bigr)
+   + \bigl(K \cdot a \ggg 14\bigr) \pmod{2^{48}}
+
+.. math::
+
+   \mathit{rot} = \bigl(\mathrm{CARRIER} \cdot (\mathit{step} - 2^{30})\bigr)
+   \ggg 28 \pmod{2^{32}}
+
+where :math:`\mathit{step}` is unsigned with 30 fraction bits, :math:`a` and
+:math:`K` (REPLICA_K) are signed, and :math:`L` is the class offset. The
+record carries the class, the sequence number, :math:`T_1`,
+:math:`\mathit{step}`, :math:`a`, :math:`\mathit{start}`, :math:`\mathit{rot}`,
+:math:`N`, the two strongest metrics (first chirp, second chirp) and
+:math:`E_w` of the first chirp's reference arrival.
+
+Resampling (resamp)
+-------------------
+
+Output sample :math:`j = 0 \ldots N-1` lies at the position
+:math:`P_j = \mathit{start} \cdot 2^{14} + j \cdot \mathit{step}` (62 bits, 30
+fraction bits, modulo :math:`2^{62}`). Its integer part :math:`i` (bits 61:30)
+is a sample count and its fraction :math:`\mu` is bits 29:14 (16 bits,
+truncated). The Farrow filter has :math:`T` taps and order :math:`Q` (from the
+design script), coefficients :math:`C_{m,k}` of 16 bits with 14 fraction bits,
+and reads the samples :math:`x_k = s_{i - T/2 + 1 + k}` for
+:math:`k = 0 \ldots T-1`. For I and Q alike:
+
+.. math::
+
+   w_m = \bigl(\textstyle\sum_k C_{m,k} x_k + 2^{9}\bigr) \ggg 10
+
+.. math::
+
+   y_Q = w_Q, \qquad y_m = w_m + \bigl((y_{m+1} \cdot \mu + 2^{15}) \ggg 16\bigr)
+
+and the interpolated sample is :math:`v = \mathrm{sat}((y_0 + 8) \ggg 4, 16)`.
+The coefficients include the factor :math:`1/G` of the rotator's CORDIC gain.
+
+Rotation (out)
+--------------
+
+Sample :math:`j` is rotated by the angle :math:`\theta_j = j \cdot
+\mathit{rot}` (modulo :math:`2^{32}`) with the CORDIC in rotation mode on
+:math:`(4 v^I, 4 v^Q)` (W = 18), and each output is
+:math:`\mathrm{sat}((o + 2) \ggg 2, 16)`.

@@ -1,0 +1,453 @@
+Doppler front end interface specification
+=========================================
+
+The Doppler front end takes real passband samples from a converter at 96 kHz,
+mixes them to complex baseband at 24 kHz, finds the two chirps that frame each
+burst, estimates the burst's time scale from their spacing and delivers the
+burst resampled to its transmitted time base, with the residual carrier
+removed and a header that describes the sync. It runs on one clock (``clk``,
+96 MHz) with one synchronous active-low reset (``rst_n``) and needs no other
+block. The arithmetic of every stage is defined bit for bit in the fixed-point
+section of this specification, and the unit structure and cycle budget in the
+microarchitecture document.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 96 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_adc_tvalid``
+     - in
+     - 1
+     - converter sample valid
+   * - ``s_adc_tready``
+     - out
+     - 1
+     - high whenever the block is out of reset
+   * - ``s_adc_tdata``
+     - in
+     - 16
+     - real passband sample, two's complement
+   * - ``m_bb_tvalid``
+     - out
+     - 1
+     - output beat valid
+   * - ``m_bb_tready``
+     - in
+     - 1
+     - demodulator ready
+   * - ``m_bb_tdata``
+     - out
+     - 32
+     - header word or sample {Q, I}
+   * - ``m_bb_tuser``
+     - out
+     - 2
+     - bit 0 start (first header beat), bit 1 abort (last beat of a cut burst)
+   * - ``m_bb_tlast``
+     - out
+     - 1
+     - last beat of a burst
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - write data
+   * - ``pstrb``
+     - in
+     - 4
+     - byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - ignored
+   * - ``prdata``
+     - out
+     - 32
+     - read data
+   * - ``pready``
+     - out
+     - 1
+     - high out of reset, every access completes in its access phase
+   * - ``pslverr``
+     - out
+     - 1
+     - error response
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, the OR of IRQ_STATUS AND IRQ_ENABLE, registered
+
+Converter stream (s_adc)
+------------------------
+
+Each beat carries one real sample. ``s_adc_tready`` is high in every cycle out
+of reset, because a converter cannot wait, and low in reset. An accepted beat
+enters a four-entry input FIFO. A beat that arrives while the FIFO holds four
+samples is dropped, counts in OVERRUN and raises the OVERRUN interrupt cause.
+The block is built for a beat every 960 cycles or more. Nothing else limits the
+spacing of beats, and beats closer than that can fill the FIFO when the
+correlator is behind.
+
+The baseband samples are numbered by a 32-bit sample count. The first
+baseband sample after reset has count 0, and each later one the next count,
+modulo :math:`2^{32}`. A write to SAMPLE_COUNT (allowed only while ENABLE is
+clear) gives its value to the next baseband sample produced. Every comparison
+of two sample counts in the block is modular: the difference is taken modulo
+:math:`2^{32}` and read as a signed number.
+
+Output stream (m_bb)
+--------------------
+
+A burst is a header of eight beats followed by :math:`N` sample beats, where
+:math:`N` is the length of the burst's format class. The first header beat has
+``m_bb_tuser[0]`` set. The last sample beat has ``m_bb_tlast`` set. A sample
+beat carries Q in bits 31:16 and I in bits 15:0, both two's complement.
+
+.. list-table:: Header beats
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 31:24
+     - marker, 0xF5
+   * - 0
+     - 18:16
+     - format class
+   * - 0
+     - 15:0
+     - sequence number
+   * - 1
+     - 31:0
+     - integer part of the refined first arrival :math:`T_1` (a sample count)
+   * - 2
+     - 31:16
+     - fraction of :math:`T_1` in units of :math:`2^{-16}` sample
+   * - 2
+     - 15:0
+     - :math:`N`, the number of sample beats
+   * - 3
+     - 31:0
+     - step, unsigned, 30 fraction bits
+   * - 4
+     - 31:0
+     - Doppler scale :math:`a`, two's complement, 30 fraction bits
+   * - 5
+     - 31:0
+     - strongest metric of the first chirp's cluster, bits 35:4
+   * - 6
+     - 31:0
+     - strongest metric of the second chirp's cluster, bits 35:4
+   * - 7
+     - 31:0
+     - window energy at the first chirp's reference arrival, bits 41:10
+
+Unused header bits are zero. The sequence number counts pairings modulo
+:math:`2^{16}`, starting at 0 after reset, and is advanced by every pairing,
+including one whose record is dropped, so a gap shows a drop.
+
+A cut burst ends with one extra beat after the samples already delivered. It
+has ``m_bb_tlast`` and ``m_bb_tuser[1]`` set and carries the number of sample
+beats delivered in bits 15:0 (bits 31:16 are zero). A burst delivered in full
+is never followed by such a beat. Bursts are output in the order in which
+their second chirps were found, and no sample beat is repeated or skipped
+inside a burst. ``m_bb_tvalid`` follows the AXI4-Stream rules: once high it
+stays high with stable data until accepted.
+
+Registers
+---------
+
+The registers are 32 bits wide at word addresses. Every access completes in
+its access phase (``pready`` high out of reset). ``pstrb`` is honoured per
+byte on writable registers, and a value is checked after the strobes are
+applied, so a write with no strobe set changes nothing and succeeds. An access
+to an unmapped or unaligned address, a write to a read-only register, or a
+write of an illegal value completes with ``pslverr`` high and changes nothing.
+Bits outside a register's fields read zero and are ignored on write. ``pprot``
+is ignored. A write takes effect in the cycle after its access phase.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - VERSION
+     - RO
+     - 0x00000100
+     - major version in 31:16, minor in 15:0
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - bit 0 ENABLE
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - bit 0 detection active, bits 2:1 records queued, bits 6:3 clusters in
+       the history, bit 7 burst in progress
+   * - 0x00C
+     - CARRIER
+     - RW
+     - 0x40000000
+     - NCO phase increment per input sample, a full turn is :math:`2^{32}`
+   * - 0x010
+     - THRESHOLD
+     - RW
+     - 1638
+     - bits 15:0, normalized metric threshold times :math:`2^{16}`
+   * - 0x014
+     - DOPPLER_TOL
+     - RW
+     - 4211
+     - bits 15:0, :math:`a_{max}/(1 - a_{max})` times :math:`2^{20}`
+   * - 0x018
+     - REPLICA_LEN
+     - RW
+     - 64
+     - bits 10:0, replica length, 64 to 1,024 and at most REPLICA_COUNT
+   * - 0x01C
+     - REPLICA_ADDR
+     - RW
+     - 0
+     - bits 9:0, next replica entry to load
+   * - 0x020
+     - REPLICA_DATA
+     - WO
+     - 
+     - bits 7:0 I, bits 15:8 Q of the entry at REPLICA_ADDR, which then
+       advances by one (wrapping at 1,024). Reads return zero.
+   * - 0x024
+     - REPLICA_COUNT
+     - RO
+     - 0
+     - bits 10:0, entries loaded since reset
+   * - 0x028
+     - REPLICA_K
+     - RW
+     - 1024
+     - bits 15:0, range-Doppler correction :math:`K` in samples, two's
+       complement
+   * - 0x02C
+     - CLUSTER_SPAN
+     - RW
+     - 480
+     - bits 15:0, cluster span in samples, at least 8
+   * - 0x030
+     - REF_RATIO
+     - RW
+     - 6554
+     - bits 15:0, reference arrival power ratio times :math:`2^{16}`
+   * - 0x034
+     - SAMPLE_COUNT
+     - RW
+     - 0
+     - count that the next baseband sample will carry
+   * - 0x038
+     - FILL
+     - RO
+     - 0
+     - bits 13:0, samples written to the ring since reset or since the last
+       SAMPLE_COUNT write, saturating at 8,192
+   * - 0x03C
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - causes: bit 0 SYNC, bit 1 UNPAIRED, bit 2 BUSY, bit 3 CUT, bit 4
+       OVERRUN
+   * - 0x040
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - bits 4:0, one per cause
+   * - 0x044
+     - COUNTER_CLEAR
+     - WO
+     - 
+     - bits 4:0, a one clears the counter of that index. Reads return zero.
+   * - 0x048
+     - SYNCS
+     - RO
+     - 0
+     - records queued
+   * - 0x04C
+     - UNPAIRED
+     - RO
+     - 0
+     - clusters that left the history unpaired
+   * - 0x050
+     - BUSY
+     - RO
+     - 0
+     - records dropped because the queue was full
+   * - 0x054
+     - CUT
+     - RO
+     - 0
+     - bursts cut and queued records dropped
+   * - 0x058
+     - OVERRUN
+     - RO
+     - 0
+     - input samples dropped
+   * - 0x080 + 16c
+     - FORMAT_D[c]
+     - RW
+     - 4096 (c = 0), 0
+     - bits 12:0, chirp spacing :math:`D` of class c, 0 (class unused) or 64
+       to 6,144
+   * - 0x084 + 16c
+     - FORMAT_L[c]
+     - RW
+     - 64 (c = 0), 0
+     - bits 15:0, offset :math:`L` of the first data sample from the first
+       chirp's peak
+   * - 0x088 + 16c
+     - FORMAT_N[c]
+     - RW
+     - 2944 (c = 0), 0
+     - bits 15:0, number of output samples :math:`N`, 1 to 65,535
+
+The five counters are 16 bits, saturate at 0xFFFF and are cleared by
+COUNTER_CLEAR. A clear and an event of the same counter in one cycle leave the
+counter at zero. An interrupt cause is set by its event and cleared by writing
+a one to its IRQ_STATUS bit. An event in the cycle of the clear leaves the
+cause set.
+
+Illegal writes, answered with ``pslverr``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - Refused when
+   * - CTRL with ENABLE set (from clear)
+     - REPLICA_COUNT is below REPLICA_LEN
+   * - REPLICA_LEN
+     - the value is below 64, above 1,024 or above REPLICA_COUNT
+   * - REPLICA_LEN, REPLICA_ADDR, REPLICA_DATA, SAMPLE_COUNT
+     - ENABLE is set
+   * - CLUSTER_SPAN
+     - the value is below 8
+   * - FORMAT_D[c]
+     - the value is neither 0 nor within 64 to 6,144
+   * - FORMAT_N[c]
+     - the value is 0
+
+A REPLICA_DATA write with neither of ``pstrb[1:0]`` set changes nothing and
+does not advance REPLICA_ADDR, and a byte without its strobe is loaded as
+zero. REPLICA_COUNT counts the leading entries loaded: a REPLICA_DATA write at an
+address equal to REPLICA_COUNT increments it, and a write at any other address
+leaves it unchanged. It is cleared only by reset.
+
+When registers take effect
+--------------------------
+
+A register is read by the event that uses it, and a write in the same cycle as
+that event is seen by the next event only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Read by
+   * - CARRIER
+     - the NCO at each input sample, and each cluster completion (rotator
+       frequency)
+   * - THRESHOLD
+     - the correlator at each processed sample
+   * - REPLICA_LEN
+     - the energy measurement and the correlator (it cannot change while
+       ENABLE is set)
+   * - REPLICA_K, DOPPLER_TOL, FORMAT_*
+     - each cluster completion, and the start of detection (ageing span)
+   * - CLUSTER_SPAN
+     - the opening of each cluster
+   * - REF_RATIO
+     - each cluster completion
+
+A cluster completion takes a copy of the format table, DOPPLER_TOL, REPLICA_K
+and CARRIER in the cycle that it is decided, and its pairing and record use
+that copy, so a write in the cycles around a pairing is seen by that pairing
+entirely or not at all. The order of a write and a completion decided in the
+same cycle is free.
+
+Detection
+---------
+
+Setting ENABLE starts a measurement of the replica energy over REPLICA_LEN
+entries. Detection starts with the first baseband sample written to the ring
+after the measurement ends, and the correlator processes every sample from
+then on whose window is complete in the ring (FILL at least REPLICA_LEN when
+the sample is written). STATUS bit 0 is high while samples are processed.
+
+Clearing ENABLE stops detection at once. The open cluster and the history are
+cleared without counting, a burst in progress is cut (its cut beat follows the
+samples already delivered), and every queued record is dropped and counted
+in CUT. The sequence number keeps its value.
+
+Errors and corner cases
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - input beat while the input FIFO holds 4 samples
+     - dropped, OVERRUN counted, OVERRUN cause
+   * - cluster that pairs with no earlier cluster
+     - kept in the history, counted in UNPAIRED when it ages out
+   * - cluster completes while the history holds 8
+     - the oldest entry leaves and is counted in UNPAIRED, UNPAIRED cause
+   * - pairing while two records are queued
+     - record dropped, BUSY counted, BUSY cause, sequence number advanced
+   * - two or more earlier clusters fit
+     - the earliest is taken, and it and every later history entry leave the
+       history without counting
+   * - queued record whose first needed sample is overwritten when it reaches
+       the head
+     - dropped without output, CUT counted, CUT cause
+   * - resampler needs a sample already overwritten
+     - burst cut (cut beat), CUT counted, CUT cause
+   * - resampler needs a sample not yet written
+     - waits
+   * - cluster with no arrival
+     - discarded without counting
+
+Reset
+-----
+
+Reset returns every register to its reset value, clears the counters, the
+input FIFO, the filter delay line, the NCO phase, the ring fill, the replica
+count, the history, the open cluster and the queue, and ends any burst without
+a cut beat. Neither RAM is cleared: the ring fill and REPLICA_COUNT bound what
+may be read. ``s_adc_tready`` is low in reset, and in the first cycle after
+reset a beat is accepted. An APB access phase in the first cycle after reset
+completes normally, whether or not its setup phase was seen.
