@@ -9,3 +9,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/enm_soft_rd_if.sv" -match "*rsp_data*
 
 // behavioural macro models leave the bist and delay-select pins open
 lint_off -rule UNUSEDSIGNAL -file "*dv/macro_models/*"
+lint_off -rule UNUSEDPARAM -file "*rtl/fe/pkg/enm_fe_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/fe/pkg/enm_fe_tables_pkg.sv"

@@ -1,0 +1,106 @@
+// serial cordic, one iteration a cycle, rotation or vectoring
+module enm_fe_cordic
+  import enm_fe_pkg::*;
+#(
+    parameter int unsigned DataW = 18,
+    parameter bit Vectoring = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic signed [DataW-1:0] x_in,
+    input logic signed [DataW-1:0] y_in,
+    input logic [PhaseW-1:0] angle,
+    output logic busy,
+    output logic done,
+    output logic signed [DataW+1:0] x_out,
+    output logic signed [DataW+1:0] y_out
+);
+
+  localparam int unsigned WideW = DataW + 2;
+  localparam int unsigned IterW = $clog2(CordicIters + 1);
+
+  logic signed [WideW-1:0] x_q;
+  logic signed [WideW-1:0] y_q;
+  logic signed [PhaseW-1:0] z_q;
+  logic [IterW-1:0] iter_q;
+  logic run_q;
+
+  logic signed [WideW-1:0] x_load;
+  logic signed [WideW-1:0] y_load;
+  logic signed [PhaseW-1:0] z_load;
+  logic flip;
+
+  logic signed [WideW-1:0] x_shift;
+  logic signed [WideW-1:0] y_shift;
+  logic [PhaseW-1:0] step_angle;
+  logic turn_up;
+
+  // fold into the right half plane
+  if (Vectoring) begin : g_fold_vector
+    assign flip = x_in[DataW-1];
+  end else begin : g_fold_rotate
+    assign flip = angle[PhaseW-1] ^ angle[PhaseW-2];
+  end
+
+  assign x_load = flip ? -WideW'(x_in) : WideW'(x_in);
+  assign y_load = flip ? -WideW'(y_in) : WideW'(y_in);
+  assign z_load = flip ? $signed(angle - 32'h8000_0000) : $signed(angle);
+
+  assign x_shift = x_q >>> iter_q;
+  assign y_shift = y_q >>> iter_q;
+  assign step_angle = enm_fe_tables_pkg::CordicAtan[iter_q[IterW-2:0]];
+
+  if (Vectoring) begin : g_dir_vector
+    assign turn_up = y_q[WideW-1];
+  end else begin : g_dir_rotate
+    assign turn_up = !z_q[PhaseW-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_q  <= 1'b0;
+      iter_q <= '0;
+    end else if (start) begin
+      run_q  <= 1'b1;
+      iter_q <= '0;
+    end else if (run_q) begin
+      iter_q <= iter_q + 1'b1;
+      if (iter_q == IterW'(CordicIters - 1)) begin
+        run_q <= 1'b0;
+      end
+    end
+  end
+
+  // datapath
+  always_ff @(posedge clk) begin
+    if (start) begin
+      x_q <= x_load;
+      y_q <= y_load;
+      z_q <= z_load;
+    end else if (run_q) begin
+      if (turn_up) begin
+        x_q <= x_q - y_shift;
+        y_q <= y_q + x_shift;
+        z_q <= z_q - $signed(step_angle);
+      end else begin
+        x_q <= x_q + y_shift;
+        y_q <= y_q - x_shift;
+        z_q <= z_q + $signed(step_angle);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+    end else begin
+      done <= run_q && (iter_q == IterW'(CordicIters - 1));
+    end
+  end
+
+  assign busy  = run_q;
+  assign x_out = x_q;
+  assign y_out = y_q;
+
+endmodule
