@@ -1,0 +1,106 @@
+#ifndef ENM_FE_REGS_H
+#define ENM_FE_REGS_H
+
+/* register offsets */
+#define ENM_FE_REG_VERSION         0x000u
+#define ENM_FE_REG_CTRL            0x004u
+#define ENM_FE_REG_STATUS          0x008u
+#define ENM_FE_REG_CARRIER         0x00Cu
+#define ENM_FE_REG_THRESHOLD       0x010u
+#define ENM_FE_REG_DOPPLER_TOL     0x014u
+#define ENM_FE_REG_REPLICA_LEN     0x018u
+#define ENM_FE_REG_REPLICA_ADDR    0x01Cu
+#define ENM_FE_REG_REPLICA_DATA    0x020u
+#define ENM_FE_REG_REPLICA_COUNT   0x024u
+#define ENM_FE_REG_REPLICA_K       0x028u
+#define ENM_FE_REG_CLUSTER_SPAN    0x02Cu
+#define ENM_FE_REG_REF_RATIO       0x030u
+#define ENM_FE_REG_SAMPLE_COUNT    0x034u
+#define ENM_FE_REG_FILL            0x038u
+#define ENM_FE_REG_IRQ_STATUS      0x03Cu
+#define ENM_FE_REG_IRQ_ENABLE      0x040u
+#define ENM_FE_REG_COUNTER_CLEAR   0x044u
+#define ENM_FE_REG_SYNCS           0x048u
+#define ENM_FE_REG_UNPAIRED        0x04Cu
+#define ENM_FE_REG_BUSY            0x050u
+#define ENM_FE_REG_CUT             0x054u
+#define ENM_FE_REG_OVERRUN         0x058u
+#define ENM_FE_REG_FORMAT_BASE     0x080u
+#define ENM_FE_REG_FORMAT_STRIDE   0x010u
+#define ENM_FE_REG_FORMAT_D(c)     (ENM_FE_REG_FORMAT_BASE + ENM_FE_REG_FORMAT_STRIDE * (c))
+#define ENM_FE_REG_FORMAT_L(c)     (ENM_FE_REG_FORMAT_D(c) + 0x004u)
+#define ENM_FE_REG_FORMAT_N(c)     (ENM_FE_REG_FORMAT_D(c) + 0x008u)
+#define ENM_FE_NUM_CLASSES         8u
+
+/* reset values */
+#define ENM_FE_VERSION_VALUE       0x00000100u
+#define ENM_FE_CARRIER_RESET       0x40000000u
+#define ENM_FE_THRESHOLD_RESET     1638u
+#define ENM_FE_DOPPLER_TOL_RESET   4211u
+#define ENM_FE_REPLICA_LEN_RESET   64u
+#define ENM_FE_REPLICA_K_RESET     1024u
+#define ENM_FE_CLUSTER_SPAN_RESET  480u
+#define ENM_FE_REF_RATIO_RESET     6554u
+#define ENM_FE_FORMAT_D0_RESET     4096u
+#define ENM_FE_FORMAT_L0_RESET     64u
+#define ENM_FE_FORMAT_N0_RESET     2944u
+
+/* CTRL */
+#define ENM_FE_CTRL_ENABLE         0x00000001u
+
+/* STATUS */
+#define ENM_FE_STATUS_ACTIVE       0x00000001u
+#define ENM_FE_STATUS_QUEUE_SHIFT  1u
+#define ENM_FE_STATUS_QUEUE_MASK   0x00000006u
+#define ENM_FE_STATUS_HIST_SHIFT   3u
+#define ENM_FE_STATUS_HIST_MASK    0x00000078u
+#define ENM_FE_STATUS_BURST        0x00000080u
+
+/* THRESHOLD, DOPPLER_TOL, REF_RATIO, REPLICA_K, CLUSTER_SPAN: 16-bit fields */
+#define ENM_FE_FIELD16_MASK        0x0000FFFFu
+#define ENM_FE_THRESHOLD_SCALE     65536u
+#define ENM_FE_DOPPLER_TOL_SCALE   1048576u
+#define ENM_FE_REF_RATIO_SCALE     65536u
+#define ENM_FE_CLUSTER_SPAN_MIN    8u
+
+/* REPLICA_LEN, REPLICA_ADDR, REPLICA_DATA, REPLICA_COUNT */
+#define ENM_FE_REPLICA_LEN_MASK    0x000007FFu
+#define ENM_FE_REPLICA_LEN_MIN     64u
+#define ENM_FE_REPLICA_LEN_MAX     1024u
+#define ENM_FE_REPLICA_ADDR_MASK   0x000003FFu
+#define ENM_FE_REPLICA_I_SHIFT     0u
+#define ENM_FE_REPLICA_I_MASK      0x000000FFu
+#define ENM_FE_REPLICA_Q_SHIFT     8u
+#define ENM_FE_REPLICA_Q_MASK      0x0000FF00u
+#define ENM_FE_REPLICA_COUNT_MASK  0x000007FFu
+
+/* FILL */
+#define ENM_FE_FILL_MASK           0x00003FFFu
+#define ENM_FE_FILL_MAX            8192u
+
+/* IRQ_STATUS, IRQ_ENABLE and COUNTER_CLEAR bits, one per cause and counter */
+#define ENM_FE_IRQ_SYNC            0x00000001u
+#define ENM_FE_IRQ_UNPAIRED        0x00000002u
+#define ENM_FE_IRQ_BUSY            0x00000004u
+#define ENM_FE_IRQ_CUT             0x00000008u
+#define ENM_FE_IRQ_OVERRUN         0x00000010u
+#define ENM_FE_IRQ_ALL             0x0000001Fu
+
+/* counters */
+#define ENM_FE_COUNTER_MASK        0x0000FFFFu
+#define ENM_FE_COUNTER_MAX         0xFFFFu
+
+/* FORMAT_D, FORMAT_L, FORMAT_N */
+#define ENM_FE_FORMAT_D_MASK       0x00001FFFu
+#define ENM_FE_FORMAT_D_MIN        64u
+#define ENM_FE_FORMAT_D_MAX        6144u
+#define ENM_FE_FORMAT_L_MASK       0x0000FFFFu
+#define ENM_FE_FORMAT_N_MASK       0x0000FFFFu
+
+/* output stream */
+#define ENM_FE_HEADER_BEATS        8u
+#define ENM_FE_HEADER_MARKER       0xF5u
+#define ENM_FE_TUSER_START         0x1u
+#define ENM_FE_TUSER_ABORT         0x2u
+
+#endif
