@@ -1,0 +1,2 @@
+enm_fe_ddc_filter.sv
+enm_fe_ddc.sv
