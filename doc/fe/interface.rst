@@ -105,14 +105,20 @@ Each beat carries one real sample. ``s_adc_tready`` is high in every cycle out
 of reset, because a converter cannot wait, and low in reset. An accepted beat
 enters a four-entry input FIFO. A beat that arrives while the FIFO holds four
 samples is dropped, counts in OVERRUN and raises the OVERRUN interrupt cause.
-The block is built for a beat every 960 cycles or more. Nothing else limits the
+A beat is dropped when the FIFO holds four samples in its cycle, even if a
+sample leaves the FIFO in the same cycle. The block is built for a beat every
+960 cycles or more. Nothing else limits the
 spacing of beats, and beats closer than that can fill the FIFO when the
 correlator is behind.
 
 The baseband samples are numbered by a 32-bit sample count. The first
 baseband sample after reset has count 0, and each later one the next count,
 modulo :math:`2^{32}`. A write to SAMPLE_COUNT (allowed only while ENABLE is
-clear) gives its value to the next baseband sample produced. Every comparison
+clear) gives its value to the next baseband sample that the ddc completes
+after the load reaches it. A sample already waiting on the ddc's output keeps
+its count, and a load in the cycle a sample completes applies to the sample
+after it. SAMPLE_COUNT reads the count that the next completed sample will
+carry. Every comparison
 of two sample counts in the block is modular: the difference is taken modulo
 :math:`2^{32}` and read as a signed number.
 
@@ -378,8 +384,8 @@ that event is seen by the next event only.
    * - Register
      - Read by
    * - CARRIER
-     - the NCO at each input sample, and each cluster completion (rotator
-       frequency)
+     - the NCO as each input sample leaves the input FIFO, and each cluster
+       completion (rotator frequency)
    * - THRESHOLD
      - the correlator at each processed sample
    * - REPLICA_LEN
@@ -407,7 +413,8 @@ after the measurement ends, and the correlator processes every sample from
 then on whose window is complete in the ring (FILL at least REPLICA_LEN when
 the sample is written). STATUS bit 0 is high while samples are processed.
 
-Clearing ENABLE stops detection at once. The open cluster and the history are
+Clearing ENABLE stops detection at once, and a correlator result not yet
+taken by the sync unit is dropped. The open cluster and the history are
 cleared without counting, a burst in progress is cut (its cut beat follows the
 samples already delivered), and every queued record is dropped and counted
 in CUT. The sequence number keeps its value.

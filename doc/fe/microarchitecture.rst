@@ -85,6 +85,13 @@ pulse is seen on ``enm_fe_ring_stat_if``. The ring keeps the even sample of a
 word in a register until its odd partner arrives and writes whole words, and
 it forwards the held sample to a reader of that word.
 
+A sample taken from the ddc in cycle :math:`a` pulses ``written`` and updates
+``newest`` and ``fill`` in cycle :math:`a + 1`, and every read granted from
+then on returns it. After reset ``newest`` holds all ones, so the first sample
+(count 0) is one past it. A sample taken in the cycle of a SAMPLE_COUNT load
+still becomes the newest, but the load clears the fill and drops the held even
+sample, so nothing written before the load can be read.
+
 The age of sample :math:`t` is :math:`\mathit{newest} - t`, modulo
 :math:`2^{32}` and read as signed. A reader may use sample :math:`t` only when
 :math:`0 \leq \mathit{age} < \min(\mathit{fill}, 8160)`. The margin of 32

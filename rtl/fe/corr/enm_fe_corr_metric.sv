@@ -1,0 +1,231 @@
+module enm_fe_corr_metric
+  import enm_fe_pkg::*;
+#(
+    parameter int unsigned AccW = RepW + IqW + 1 + RepAddrW
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+    input logic start,
+    input logic signed [AccW-1:0] acc_i,
+    input logic signed [AccW-1:0] acc_q,
+    input logic [EnergyW-1:0] acc_e,
+    input logic [RepEnergyW-1:0] rep_energy,
+    input logic [ThreshW-1:0] threshold,
+    output logic done,
+    output logic signed [CorrW-1:0] corr_i,
+    output logic signed [CorrW-1:0] corr_q,
+    output logic [MetricW-1:0] metric,
+    output logic [EnergyW-1:0] energy,
+    output logic above
+);
+
+  localparam int unsigned RoundW = AccW - CorrShift;
+  localparam int unsigned OperandW = 18;
+  localparam int unsigned MulW = 2 * OperandW;
+  localparam int unsigned ScaleW = RepEnergyW + EnergyW;
+  localparam int unsigned ScaledW = ScaleW - 32;
+  localparam int unsigned LimitW = ThreshW + ScaledW;
+  localparam int unsigned CompareW = MetricW + 16;
+  localparam int unsigned ScheduleW = 5;
+
+  // schedule
+  localparam logic [ScheduleW-1:0] StepRound = 5'd0;
+  localparam logic [ScheduleW-1:0] StepSaturate = 5'd1;
+  localparam logic [ScheduleW-1:0] StepAbs = 5'd2;
+  localparam logic [ScheduleW-1:0] StepCompare = 5'd17;
+  localparam logic [ScheduleW-1:0] StepLast = 5'd18;
+
+  typedef enum logic [1:0] {
+    TargetNone   = 2'd0,
+    TargetMetric = 2'd1,
+    TargetScale  = 2'd2,
+    TargetLimit  = 2'd3
+  } target_e;
+
+  logic run_q;
+  logic [ScheduleW-1:0] step_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      run_q  <= 1'b0;
+      step_q <= '0;
+      done   <= 1'b0;
+    end else begin
+      done <= run_q && (step_q == StepLast);
+      if (start) begin
+        run_q  <= 1'b1;
+        step_q <= '0;
+      end else if (run_q) begin
+        step_q <= step_q + 1'b1;
+        if (step_q == StepLast) begin
+          run_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // rounding and saturation
+  logic signed [AccW-1:0] round_i_q;
+  logic signed [AccW-1:0] round_q_q;
+  logic signed [RoundW-1:0] shifted_i;
+  logic signed [RoundW-1:0] shifted_q;
+  logic [OperandW-1:0] abs_i_q;
+  logic [OperandW-1:0] abs_q_q;
+
+  function automatic logic signed [CorrW-1:0] saturate(input logic signed [RoundW-1:0] value);
+    if (value > RoundW'(2 ** (CorrW - 1) - 1)) begin
+      return {1'b0, {(CorrW - 1) {1'b1}}};
+    end else if (value < -RoundW'(2 ** (CorrW - 1))) begin
+      return {1'b1, {(CorrW - 1) {1'b0}}};
+    end
+    return value[CorrW-1:0];
+  endfunction
+
+  assign shifted_i = RoundW'(round_i_q >>> CorrShift);
+  assign shifted_q = RoundW'(round_q_q >>> CorrShift);
+
+  always_ff @(posedge clk) begin
+    if (run_q && step_q == StepRound) begin
+      round_i_q <= acc_i + AccW'(2 ** (CorrShift - 1));
+      round_q_q <= acc_q + AccW'(2 ** (CorrShift - 1));
+      energy <= acc_e;
+    end
+    if (run_q && step_q == StepSaturate) begin
+      corr_i <= saturate(shifted_i);
+      corr_q <= saturate(shifted_q);
+    end
+    if (run_q && step_q == StepAbs) begin
+      abs_i_q <= $unsigned(corr_i[CorrW-1] ? -corr_i : corr_i);
+      abs_q_q <= $unsigned(corr_q[CorrW-1] ? -corr_q : corr_q);
+    end
+  end
+
+  // operand issue, one product a cycle
+  logic [ScaleW-1:0] scale_q;
+  logic [ScaledW-1:0] scaled;
+  logic issue;
+  logic [OperandW-1:0] operand_a;
+  logic [OperandW-1:0] operand_b;
+  target_e issue_target;
+  logic [1:0] issue_shift;
+
+  assign scaled = scale_q[ScaleW-1:32];
+
+  always_comb begin
+    issue = run_q;
+    issue_target = TargetScale;
+    issue_shift = 2'd0;
+    operand_a = rep_energy[OperandW-1:0];
+    operand_b = energy[OperandW-1:0];
+    case (step_q)
+      5'd3: begin
+        issue_target = TargetMetric;
+        operand_a = abs_i_q;
+        operand_b = abs_i_q;
+      end
+      5'd4: begin
+        issue_target = TargetMetric;
+        operand_a = abs_q_q;
+        operand_b = abs_q_q;
+      end
+      5'd5: begin
+      end
+      5'd6: begin
+        operand_b   = energy[2*OperandW-1:OperandW];
+        issue_shift = 2'd1;
+      end
+      5'd7: begin
+        operand_b   = OperandW'(energy[EnergyW-1:2*OperandW]);
+        issue_shift = 2'd2;
+      end
+      5'd8: begin
+        operand_a   = OperandW'(rep_energy[RepEnergyW-1:OperandW]);
+        issue_shift = 2'd1;
+      end
+      5'd9: begin
+        operand_a   = OperandW'(rep_energy[RepEnergyW-1:OperandW]);
+        operand_b   = energy[2*OperandW-1:OperandW];
+        issue_shift = 2'd2;
+      end
+      5'd10: begin
+        operand_a   = OperandW'(rep_energy[RepEnergyW-1:OperandW]);
+        operand_b   = OperandW'(energy[EnergyW-1:2*OperandW]);
+        issue_shift = 2'd3;
+      end
+      5'd13: begin
+        issue_target = TargetLimit;
+        operand_a = OperandW'(threshold);
+        operand_b = scaled[OperandW-1:0];
+      end
+      5'd14: begin
+        issue_target = TargetLimit;
+        operand_a = OperandW'(threshold);
+        operand_b = scaled[ScaledW-1:OperandW];
+        issue_shift = 2'd1;
+      end
+      default: begin
+        issue = 1'b0;
+        issue_target = TargetNone;
+      end
+    endcase
+  end
+
+  // multiplier, registered on both sides
+  logic [OperandW-1:0] mul_a_q;
+  logic [OperandW-1:0] mul_b_q;
+  logic [MulW-1:0] product_q;
+  target_e mul_target_q;
+  target_e product_target_q;
+  logic [1:0] mul_shift_q;
+  logic [1:0] product_shift_q;
+  logic [ScaleW-1:0] shifted_product;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || start) begin
+      mul_target_q <= TargetNone;
+      product_target_q <= TargetNone;
+    end else begin
+      mul_target_q <= issue ? issue_target : TargetNone;
+      product_target_q <= mul_target_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      mul_a_q <= operand_a;
+      mul_b_q <= operand_b;
+      mul_shift_q <= issue_shift;
+    end
+    product_q <= mul_a_q * mul_b_q;
+    product_shift_q <= mul_shift_q;
+  end
+
+  assign shifted_product = ScaleW'(product_q) << (OperandW * product_shift_q);
+
+  // accumulation and threshold test
+  logic [  LimitW-1:0] limit_q;
+  logic [CompareW-1:0] metric_scaled;
+
+  assign metric_scaled = {metric, 16'b0};
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      metric  <= '0;
+      scale_q <= '0;
+      limit_q <= '0;
+    end else begin
+      case (product_target_q)
+        TargetNone: begin
+        end
+        TargetMetric: metric <= metric + product_q;
+        TargetScale:  scale_q <= scale_q + shifted_product;
+        TargetLimit:  limit_q <= limit_q + LimitW'(shifted_product);
+      endcase
+    end
+    if (run_q && step_q == StepCompare) begin
+      above <= metric_scaled >= limit_q;
+    end
+  end
+
+endmodule
