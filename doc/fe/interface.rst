@@ -216,8 +216,9 @@ is ignored. A write takes effect in the cycle after its access phase.
      - STATUS
      - RO
      - 0
-     - bit 0 detection active, bits 2:1 records queued, bits 6:3 clusters in
-       the history, bit 7 burst in progress
+     - bit 0 detection active, bits 2:1 records queued (not counting a burst
+       in progress), bits 6:3 clusters in the history, bit 7 burst in
+       progress
    * - 0x00C
      - CARRIER
      - RW
@@ -417,7 +418,10 @@ Clearing ENABLE stops detection at once, and a correlator result not yet
 taken by the sync unit is dropped. The open cluster and the history are
 cleared without counting, a burst in progress is cut (its cut beat follows the
 samples already delivered), and every queued record is dropped and counted
-in CUT. The sequence number keeps its value.
+in CUT. A record that the resampler has taken but whose start beat it has
+not yet passed on is dropped without output and counted in CUT. A burst whose
+last sample has already been passed on to the output is complete and is not
+cut. The sequence number keeps its value.
 
 Errors and corner cases
 -----------------------

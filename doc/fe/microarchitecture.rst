@@ -96,6 +96,10 @@ The age of sample :math:`t` is :math:`\mathit{newest} - t`, modulo
 :math:`2^{32}` and read as signed. A reader may use sample :math:`t` only when
 :math:`0 \leq \mathit{age} < \min(\mathit{fill}, 8160)`. The margin of 32
 samples covers the reads in flight between a reader's check and its data.
+The resampler applies the rule to each sample as it enters the interpolation
+window. A sample that was read in time but is held while m_bb is stalled
+therefore still cuts the burst once its age reaches the limit, and samples
+already in the window are not checked again.
 
 Cycle budget
 ------------

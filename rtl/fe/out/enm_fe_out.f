@@ -1,0 +1,1 @@
+enm_fe_out.sv
