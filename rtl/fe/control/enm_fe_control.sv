@@ -133,8 +133,12 @@ module enm_fe_control
         default: read_value = '0;
       endcase
     end else if (in_counters) begin
-      read_value = 32'(counter_q[counter_idx]);
-      read_only  = 1'b1;
+      for (int i = 0; i < NumCounters; i++) begin
+        if (counter_idx == 3'(i)) begin
+          read_value = 32'(counter_q[i]);
+        end
+      end
+      read_only = 1'b1;
     end else begin
       unique case (paddr)
         RegVersion: begin

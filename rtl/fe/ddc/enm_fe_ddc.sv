@@ -25,6 +25,11 @@ module enm_fe_ddc
   logic fifo_pop;
   logic overrun;
 
+  // the converter stream carries no framing
+  logic unused_framing;
+
+  assign unused_framing = s_adc.tlast ^ (|s_adc.tuser);
+
   // tready is gated by the reset alone, because a converter cannot wait
   assign s_adc.tready = rst_n;
 

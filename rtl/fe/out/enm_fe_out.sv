@@ -53,6 +53,11 @@ module enm_fe_out
   logic signed [RotOutW-1:0] rot_x;
   logic signed [RotOutW-1:0] rot_y;
 
+  // the start position is the resampler's alone
+  logic unused_start;
+
+  assign unused_start = ^samp.rec.start;
+
   // output register
   logic bb_valid;
   logic [BeatW-1:0] bb_data;
