@@ -11,6 +11,9 @@ SIM_CMD := poppy sim -F {filelist} {extra} --top {top} --seed {seed} -initreg ra
 ELAB_CMD = gatesyn lint --top enm_harq_top --rules chip --no-latches --portable \
 	--ours $(MACRO_MODELS_CAT) -F rtl/enm_harq.f
 
+ELAB_FE_CMD = gatesyn lint --top enm_fe_top --rules chip --no-latches --portable \
+	--ours $(MACRO_MODELS_CAT) -F rtl/enm_fe.f
+
 tool-versions:
 	@poppy --version
 	@gatesyn --version
