@@ -99,8 +99,8 @@ Clusters and arrivals (sync)
 ----------------------------
 
 The sync unit sees the processed samples in order. :math:`M(n)` is the metric
-of sample :math:`n`, and is 0 for a sample before the first processed one
-since detection started. Sample :math:`k` is an arrival when it is above the
+of sample :math:`n`, and it and the correlation are 0 for a sample before
+the first processed one since detection started. Sample :math:`k` is an arrival when it is above the
 threshold, :math:`M(k) > M(k-1)` and :math:`M(k) \geq M(k+1)`.
 
 With no cluster open, a sample above the threshold opens one at
@@ -112,9 +112,10 @@ sample :math:`n`, that sample opens a new cluster if it is above the
 threshold.
 
 The candidates are the first 8 arrivals and the strongest arrival (largest
-:math:`M`, the earliest of equals). The reference arrival :math:`t` is the
+:math:`M`, the earliest of equals). :math:`M_{max}` is the metric of the strongest
+arrival. The reference arrival :math:`t` is the
 earliest candidate with :math:`M(t) \cdot 2^{16} \geq \mathrm{REF\_RATIO}
-\cdot M_{max}`, where :math:`M_{max}` is the strongest metric. The cluster's
+\cdot M_{max}`, and the cluster's
 history entry holds :math:`t`, the magnitudes :math:`A_{-}, A_0, A_{+}` of
 :math:`(C^I, C^Q)` at samples :math:`t - 1, t, t + 1` (vectoring CORDIC,
 W = 18, 20-bit results), :math:`M_{max}`, and :math:`E_w(t)`. A cluster with
@@ -126,7 +127,8 @@ Pairing
 At a completion the copied registers give, for each class :math:`c` with
 :math:`D_c \neq 0`, the tolerance
 :math:`\tau_c = \lfloor D_c \cdot \mathrm{DOPPLER\_TOL} / 2^{20} \rfloor + 2`,
-and the ageing span :math:`S = \max_c (D_c + \tau_c)` (0 with no class in use).
+and the ageing span :math:`S = \max_c (D_c + \tau_c)` (0 with no class in use). A completion recomputes :math:`S` also when its
+cluster is discarded.
 The history entries are tried from the oldest. For entry :math:`e` the spacing
 is :math:`d = t_{new} - t_e`, and class :math:`c` fits when
 :math:`D_c - \tau_c \leq d \leq D_c + \tau_c`. The first entry with a fitting

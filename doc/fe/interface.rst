@@ -399,11 +399,13 @@ that event is seen by the next event only.
    * - REF_RATIO
      - each cluster completion
 
-A cluster completion takes a copy of the format table, DOPPLER_TOL, REPLICA_K
-and CARRIER in the cycle that it is decided, and its pairing and record use
+A cluster completion takes a copy of the format table, DOPPLER_TOL, REPLICA_K,
+CARRIER and REF_RATIO in the cycle that it is decided, and its pairing and record use
 that copy, so a write in the cycles around a pairing is seen by that pairing
 entirely or not at all. The order of a write and a completion decided in the
-same cycle is free.
+same cycle is free. For the ageing span the start of detection is the sync unit's
+taking of the first correlator result after ENABLE is set, and the span is
+computed from the registers at that time.
 
 Detection
 ---------
@@ -421,7 +423,8 @@ samples already delivered), and every queued record is dropped and counted
 in CUT. A record that the resampler has taken but whose start beat it has
 not yet passed on is dropped without output and counted in CUT. A burst whose
 last sample has already been passed on to the output is complete and is not
-cut. The sequence number keeps its value.
+cut. A pairing in progress when ENABLE is cleared is abandoned
+without a record or a count. The sequence number keeps its value.
 
 Errors and corner cases
 -----------------------
@@ -439,6 +442,9 @@ Errors and corner cases
      - the oldest entry leaves and is counted in UNPAIRED, UNPAIRED cause
    * - pairing while two records are queued
      - record dropped, BUSY counted, BUSY cause, sequence number advanced
+   * - pairing while two records are queued and the resampler takes the head
+       in the same cycle
+     - record queued
    * - two or more earlier clusters fit
      - the earliest is taken, and it and every later history entry leave the
        history without counting

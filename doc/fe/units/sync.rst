@@ -1,0 +1,269 @@
+Sync unit
+=========
+
+The sync unit (``enm_fe_sync``) takes one correlator result per processed
+sample from ``enm_fe_metric_if``, groups the samples above the threshold into
+clusters, keeps the last 8 completed clusters in a history and pairs each new
+cluster with the earliest history entry whose spacing fits a format class. A
+pair gives a sync record, which waits in a queue of two for the resampler on
+``enm_fe_rec_if``. The rules are those of the front end arithmetic, sections
+"Clusters and arrivals" and "Pairing", and of the interface specification,
+sections "Detection", "Errors and corner cases" and "When registers take
+effect". The unit reproduces the bit-exact model of the front end on every
+record field.
+
+The unit works on one sample at a time. It takes a sample, updates the open
+cluster and its candidates, completes the cluster when its span has ended,
+ages the history and only then takes the next sample. A completion holds
+``metric.ready`` low for about 450 cycles, so the correlator and the ring
+wait behind it. One completion can happen at most every CLUSTER_SPAN samples
+(8 or more), and every sample has 3,840 cycles of budget, so the stall never
+reaches the input FIFO.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Interface, modport
+     - Use
+   * - ``metric``
+     - ``enm_fe_metric_if.sink``
+     - count, :math:`C^I`, :math:`C^Q`, :math:`M`, :math:`E_w` and the
+       threshold flag of each processed sample
+   * - ``rec``
+     - ``enm_fe_rec_if.source``
+     - head of the record queue
+   * - ``ctrl``
+     - ``enm_fe_ctrl_if.sync``
+     - ENABLE, CARRIER, DOPPLER_TOL, REPLICA_K, CLUSTER_SPAN, REF_RATIO, the
+       format table in, the STATUS fields and four event pulses out
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``enm_fe_sync_track``
+     - sample pipeline, arrivals, open cluster, candidate store
+   * - ``enm_fe_sync_calc``
+     - tolerances and ageing span, reference choice, magnitudes, refinement
+       and record arithmetic, with the CORDIC, the divider and the multiplier
+   * - ``enm_fe_sync_mul``
+     - serial multiplier of 16 x 16-bit partial products
+   * - ``enm_fe_sync_hist``
+     - history of 8 entries, pairing scan, storage, ageing
+   * - ``enm_fe_sync_queue``
+     - record queue of 2, BUSY drops, cut on ENABLE clear
+   * - ``enm_fe_sync``
+     - register copy, sequencer, sequence number
+
+Sample pipeline
+---------------
+
+A sample is registered when it is taken. In the next cycle the unit compares
+:math:`M(n)` with :math:`M(n-1)`, and :math:`M(n-1)` with the strongest
+arrival so far. In the third cycle sample :math:`n - 1` is found to be an
+arrival when it is above the threshold, rose from :math:`M(n-2)` (a flag kept
+from the previous sample) and :math:`M(n) \leq M(n-1)`. The unit keeps
+:math:`C^I, C^Q` of samples :math:`n - 1` and :math:`n - 2`, so an arrival
+goes to the candidate store with the correlation at :math:`t - 1`, :math:`t`
+and :math:`t + 1`, its metric, its energy and its count. Before the first
+sample of a detection the metric and correlation are zero, so the first
+sample can be an arrival with :math:`C(t - 1) = 0`.
+
+The open cluster is held as its start count and the number of samples left
+until its end, loaded with CLUSTER_SPAN - 1 when a sample above the threshold
+opens it. A sample that finds no sample left is sample :math:`\mathit{end} +
+1`. If its metric is larger than that of the end sample the cluster grows by
+one sample, and otherwise the cluster completes, and the sample opens a new
+cluster when it is above the threshold. The arrival found in the same cycle
+belongs to the completing cluster. A count compare is not needed because the
+correlator delivers consecutive counts, which the bound checker asserts.
+
+The candidate store has 9 slots. Slots 0 to 7 take the first 8 arrivals in
+order, and slot 8 takes an arrival whose metric is strictly larger than the
+one it holds, so it keeps the earliest of equal strongest arrivals. Each slot
+holds 218 bits. The store is cleared at the end of each completion.
+
+Completion
+----------
+
+The sequencer in ``enm_fe_sync`` runs the steps below for a completed
+cluster. The first sample after ENABLE is set runs the span step alone.
+
+.. list-table:: Completion steps, cycles as measured
+   :header-rows: 1
+
+   * - Step
+     - Work
+     - Cycles
+   * - span
+     - for each class, :math:`\tau_c`, :math:`D_c - \tau_c`, :math:`D_c +
+       \tau_c`, and the ageing span :math:`S`
+     - 66
+   * - entry
+     - REF_RATIO times :math:`M_{max}`, scan of the candidates for the
+       reference arrival, three magnitudes by the CORDIC
+     - 65 to 73
+   * - pair
+     - history scan from the oldest entry, then pairing or storage
+     - 3 to 19
+   * - record
+     - two refinements, step, :math:`a`, start and rot
+     - up to 284
+   * - push
+     - queue or BUSY drop, sequence number
+     - 1
+   * - age
+     - ageing of the history
+     - 4
+
+A cluster with no arrival ends after the span step and is discarded. A
+cluster that pairs with nothing ends after the pair step. The longest sample,
+from its transfer on ``metric`` to the next ``metric.ready``, takes 452 cycles
+by the step counts above, and the longest one seen in the sync unit testbench
+(make target ``test-fe-sync``) took 443 cycles. A sample without a completion
+takes 9 cycles.
+
+The step counts are fixed except for three. The candidate scan takes one cycle
+per candidate tried, the history scan two cycles per entry, and a refinement
+whose denominator :math:`q` is not positive skips its division.
+
+Copied registers
+----------------
+
+In the cycle the sequencer receives a completed cluster (the decision cycle)
+the unit copies the format table, DOPPLER_TOL, REPLICA_K, CARRIER and
+REF_RATIO, and the whole completion uses the copy. The same copy is taken for
+the first sample after ENABLE is set, which gives the ageing span of the
+detection start. CLUSTER_SPAN is read when a cluster opens. A register write
+in the cycles of a completion therefore reaches the next completion only.
+
+History, pairing and ageing
+---------------------------
+
+The history holds up to 8 entries, oldest first, in flops. An entry holds the
+reference time, the three magnitudes (20 bits each), :math:`M_{max}` and
+:math:`E_w` of the reference arrival, 170 bits in all. The span step leaves
+:math:`D_c - \tau_c` and :math:`D_c + \tau_c` of the 8 classes in registers
+of 14 bits, with a flag for :math:`D_c \neq 0`.
+
+The pairing scan takes one entry in two cycles. The first forms :math:`d =
+t_{new} - t_e` modulo :math:`2^{32}`, the second tests all 8 classes at once
+and picks the lowest fitting class. A negative :math:`d` or one of
+:math:`2^{14}` or more fits no class. The first entry with a fitting class
+pairs, and the history count is set to that entry's index, which removes it
+and every later entry without counting. When no entry fits, the new entry is
+stored, and with 8 entries held the oldest leaves first with an
+``ev_unpaired`` pulse.
+
+After each sample, and after its completion, the ageing step forms :math:`b
+- t_e` for the oldest entry, with :math:`b` the start of the open cluster or
+:math:`n + 1`, and removes that entry with an ``ev_unpaired`` pulse when the
+difference, read as signed, is larger than :math:`S`. At most one entry leaves
+per sample, and the eviction of a full history and the ageing of the same
+sample give their pulses in different cycles.
+
+Record arithmetic
+-----------------
+
+Every division goes through one ``enm_fe_divider`` (61 cycles) and every
+product through ``enm_fe_sync_mul``. The multiplier takes the magnitudes of
+its operands, multiplies 16-bit chunks of them one pair a cycle in a 16 x
+16-bit multiplier registered on its inputs and outputs, adds each partial
+product at its place into a 60-bit accumulator, and negates the sum when the
+operand signs differ. Only the low 60 bits of a product are kept, which
+covers every use.
+
+.. list-table:: Divisions and products of a record
+   :header-rows: 1
+
+   * - Value
+     - Operation
+   * - :math:`f_1`, :math:`f_2`
+     - :math:`|p| \cdot 2^{16} / q`, skipped when :math:`q \leq 0`, clamped
+       to :math:`2^{15}`
+   * - step
+     - :math:`\delta \cdot 2^{14} / D`, low 32 bits
+   * - :math:`a`
+     - :math:`D \cdot 2^{46} / \delta - 2^{30}`, low 32 bits
+   * - :math:`L \cdot \mathit{step}`
+     - 2 partial products
+   * - :math:`K \cdot a`
+     - 2 partial products, signed
+   * - :math:`\mathrm{CARRIER} \cdot (\mathit{step} - 2^{30})`
+     - 4 partial products, signed, bits 59:28 give rot
+   * - :math:`\mathrm{REF\_RATIO} \cdot M_{max}`
+     - 3 partial products
+   * - :math:`D_c \cdot \mathrm{DOPPLER\_TOL}`
+     - 1 partial product, for each class
+
+The magnitudes come from the shared ``enm_fe_cordic`` in vectoring mode with
+18-bit inputs, one run of 17 cycles each. Every other step adds or compares
+once per cycle, so no path holds more than one multiply or one wide add.
+
+Record queue
+------------
+
+The queue holds two records, and its head drives ``rec`` while ENABLE is set.
+A record is queued with an ``ev_sync`` pulse. A pairing that finds two
+records queued is dropped with an ``ev_busy`` pulse, unless the resampler
+takes the head in the same cycle, which makes room for it. The sequence
+number advances with every pairing, dropped or not, and keeps its value when
+ENABLE is cleared.
+
+.. list-table:: Status and events
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``queue_depth``
+     - records queued, STATUS bits 2:1
+   * - ``hist_count``
+     - history entries, STATUS bits 6:3
+   * - ``ev_sync``
+     - a record was queued
+   * - ``ev_unpaired``
+     - an entry left the history unpaired, at most one per cycle
+   * - ``ev_busy``
+     - a record was dropped on a full queue
+   * - ``ev_cut_queue``
+     - a queued record was dropped because ENABLE was cleared, one per cycle
+
+ENABLE clear and reset
+----------------------
+
+When ENABLE is cleared the unit stops at once. A completion in progress is
+abandoned and queues nothing, counts nothing and leaves the sequence number
+unchanged. The open cluster, the candidates and the history are cleared
+without counting. ``rec.valid`` falls, and each queued record is dropped with
+one ``ev_cut_queue`` pulse, one record per cycle. Metric results that arrive
+while ENABLE is clear are taken and ignored, so the correlator never waits on
+a disabled unit.
+
+Reset clears the same state, the queue without pulses, and the sequence
+number. ``metric.ready`` is low in reset.
+
+Verification
+------------
+
+The bound checker ``enm_fe_sync_chk`` asserts the metric stream rules
+(``ready`` low in reset, held data, consecutive counts while enabled), the
+queue depth limit, that every pairing gives exactly one of ``ev_sync`` and
+``ev_busy``, that the queue depth follows its pushes, pops and cuts, that cuts
+happen only while ENABLE is clear and empty the queue, the sequence number
+step, the history count limit and time order, that every pairing and ageing
+difference is non-negative, and that the CORDIC and the divider finish
+exactly 17 and 61 cycles after their starts.
+
+The testbench ``tb_sync`` drives metric streams and compares every record,
+every event pulse and the history count after every sample with the bit-exact
+model. ``dv/fe/unit/sync/sync_vectors.py`` builds the streams and runs the
+model's sync stage on them. The directed tests cover a single pair, an echo
+inside the tolerance, ten arrivals 30 samples apart, a rising metric at the
+end of a window, a full history, ageing with a shrinking span, two fitting
+entries, BUSY drops, ENABLE cleared with records queued, the count wrap, and
+equal metrics with a clamped fraction. Twelve random tests mix pairs, lone
+clusters, register changes, stalls of the resampler, ENABLE clears and resets
+in the middle of a completion. The tests are listed in
+``dv/fe/unit/sync/sync.list``.

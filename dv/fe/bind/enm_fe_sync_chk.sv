@@ -1,0 +1,221 @@
+module enm_fe_sync_chk
+  import enm_fe_pkg::*;
+  import enm_fe_sync_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+
+    // metric stream
+    input logic metric_valid,
+    input logic metric_ready,
+    input logic [TimeW-1:0] metric_count,
+    input logic [2*CorrW+MetricW+EnergyW:0] metric_fields,
+
+    // record queue
+    input logic push,
+    input logic pop,
+    input logic rec_valid,
+    input logic rec_ready,
+    input record_t rec_head,
+    input logic [1:0] queue_depth,
+    input logic ev_sync,
+    input logic ev_busy,
+    input logic ev_cut,
+    input logic [SeqW-1:0] seq,
+
+    // history
+    input logic [HistCountW-1:0] hist_count,
+    input entry_t [HistDepth-1:0] hist_entries,
+    input logic pair_check,
+    input logic age_check,
+    input logic [TimeW-1:0] hist_distance,
+
+    // open cluster
+    input logic cluster_open,
+    input logic cluster_check,
+    input logic [TimeW-1:0] cluster_start,
+    input logic [TimeW-1:0] sample_count,
+
+    // shared units
+    input logic cordic_start,
+    input logic cordic_done,
+    input logic div_start,
+    input logic div_done
+);
+
+  logic was_running;
+
+  always_ff @(posedge clk) begin
+    was_running <= rst_n;
+  end
+
+  // metric stream
+  a_metric_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !metric_ready);
+
+  // the correlator drops a waiting result when enable falls
+  a_metric_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      metric_valid && !metric_ready |=> metric_valid && $stable(
+      metric_count
+  ) && $stable(
+      metric_fields
+  ));
+
+  // processed samples follow each other while detection runs
+  logic metric_seen;
+  logic [TimeW-1:0] metric_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      metric_seen <= 1'b0;
+    end else if (metric_valid && metric_ready) begin
+      metric_seen <= 1'b1;
+      metric_last <= metric_count;
+    end
+  end
+
+  a_metric_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable && metric_seen && metric_valid && metric_ready |-> metric_count == metric_last + 1'b1);
+
+  // record queue: every pairing is queued or dropped as busy, and every queued record
+  // leaves once, to the resampler or cut
+  a_queue_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_depth <= 2'(QueueDepth));
+
+  a_push_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) push |=> ev_sync != ev_busy);
+
+  a_outcome_push :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_sync || ev_busy |-> $past(push));
+
+  a_queue_balance :
+  assert property (@(posedge clk) disable iff (!rst_n || !was_running) queue_depth == $past(
+      queue_depth
+  ) + 2'(ev_sync) - 2'(ev_cut) - 2'($past(
+      pop
+  )));
+
+  a_cut_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_cut |-> $past(!enable));
+
+  a_cut_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable && queue_depth != '0 |=> ev_cut);
+
+  a_head_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> !enable || (rec_valid && $stable(
+      rec_head
+  )));
+
+  a_head_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid == (enable && queue_depth != '0));
+
+  a_seq_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !was_running) seq == $past(
+      seq
+  ) + SeqW'($past(
+      push
+  )));
+
+  // history
+  a_hist_count :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_count <= HistCountW'(HistDepth));
+
+  for (genvar e = 0; e + 1 < HistDepth; e++) begin : g_hist_order
+    logic [TimeW-1:0] gap;
+    assign gap = hist_entries[e+1].count - hist_entries[e].count;
+
+    a_hist_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hist_count > HistCountW'(e + 1) |-> !gap[TimeW-1] && (gap != '0));
+  end
+
+  // sample-time compares see the older time first, read as signed
+  a_pair_distance :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_check |-> !hist_distance[TimeW-1]);
+
+  a_age_distance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_check && hist_count != '0 |-> !hist_distance[TimeW-1]);
+
+  logic [TimeW-1:0] cluster_age;
+  assign cluster_age = sample_count - cluster_start;
+
+  a_cluster_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cluster_check && cluster_open |-> !cluster_age[TimeW-1]);
+
+  // shared units finish in their cycle counts
+  a_cordic_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      cordic_start |-> ##CordicLatency cordic_done);
+
+  a_cordic_started :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) cordic_done |-> $past(
+      cordic_start, CordicLatency
+  ));
+
+  a_divider_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      div_start |-> ##DividerLatency div_done);
+
+  a_divider_started :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) div_done |-> $past(
+      div_start, DividerLatency
+  ));
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_depth == 2'(QueueDepth));
+
+  c_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_busy);
+
+  c_hist_full :
+  cover property (@(posedge clk) disable iff (!rst_n) hist_count == HistCountW'(HistDepth));
+
+endmodule
+
+bind enm_fe_sync enm_fe_sync_chk u_sync_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(ctrl.enable),
+    .metric_valid(metric.valid),
+    .metric_ready(metric.ready),
+    .metric_count(metric.count),
+    .metric_fields({metric.corr_i, metric.corr_q, metric.metric, metric.energy, metric.above}),
+    .push(push),
+    .pop(rec.valid && rec.ready),
+    .rec_valid(rec.valid),
+    .rec_ready(rec.ready),
+    .rec_head(rec.rec),
+    .queue_depth(ctrl.queue_depth),
+    .ev_sync(ctrl.ev_sync),
+    .ev_busy(ctrl.ev_busy),
+    .ev_cut(ctrl.ev_cut_queue),
+    .seq(seq),
+    .hist_count(ctrl.hist_count),
+    .hist_entries({
+      u_hist.entries[7],
+      u_hist.entries[6],
+      u_hist.entries[5],
+      u_hist.entries[4],
+      u_hist.entries[3],
+      u_hist.entries[2],
+      u_hist.entries[1],
+      u_hist.entries[0]
+    }),
+    .pair_check(u_hist.state == u_hist.HistFit),
+    .age_check(u_hist.state == u_hist.HistAgeCheck),
+    .hist_distance(u_hist.distance),
+    .cluster_open(u_track.cluster_open),
+    .cluster_check(u_track.state == u_track.TrackUpdate),
+    .cluster_start(u_track.cluster_start),
+    .sample_count(u_track.cur_count),
+    .cordic_start(u_calc.cordic_start),
+    .cordic_done(u_calc.cordic_done),
+    .div_start(u_calc.div_start),
+    .div_done(u_calc.div_done)
+);

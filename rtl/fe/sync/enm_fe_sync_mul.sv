@@ -1,0 +1,130 @@
+module enm_fe_sync_mul
+  import enm_fe_sync_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic [MulAW-1:0] a,
+    input logic a_signed,
+    input logic [1:0] a_chunks,
+    input logic [MulBW-1:0] b,
+    input logic b_signed,
+    input logic b_wide,
+    output logic done,
+    output logic [MulProdW-1:0] product
+);
+
+  localparam int unsigned PartialW = 2 * ChunkW;
+
+  // magnitudes of the operands and the sign of the product
+  logic a_negative;
+  logic b_negative;
+  logic [MulAW-1:0] a_q;
+  logic [MulBW-1:0] b_q;
+  logic negate_q;
+  logic [1:0] a_last_q;
+  logic b_last_q;
+
+  // chunk pair issue
+  logic issue_run;
+  logic [1:0] a_index;
+  logic b_index;
+  logic issue_last;
+  logic [ChunkW-1:0] a_chunk;
+  logic [ChunkW-1:0] b_chunk;
+
+  // pipeline: operands, partial product, accumulate, sign
+  logic [ChunkW-1:0] op_a_q;
+  logic [ChunkW-1:0] op_b_q;
+  logic op_valid_q;
+  logic op_last_q;
+  logic [1:0] op_shift_q;
+
+  logic [PartialW-1:0] partial_q;
+  logic partial_valid_q;
+  logic partial_last_q;
+  logic [1:0] partial_shift_q;
+  logic [MulProdW-1:0] partial_placed;
+  logic finish_q;
+
+  assign a_negative = a_signed && a[MulAW-1];
+  assign b_negative = b_signed && b[MulBW-1];
+  assign issue_last = (a_index == a_last_q) && (b_index == b_last_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_run <= 1'b0;
+    end else if (start) begin
+      issue_run <= 1'b1;
+    end else if (issue_run && issue_last) begin
+      issue_run <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      a_q      <= a_negative ? -a : a;
+      b_q      <= b_negative ? -b : b;
+      negate_q <= a_negative != b_negative;
+      a_last_q <= a_chunks - 1'b1;
+      b_last_q <= b_wide;
+      a_index  <= '0;
+      b_index  <= 1'b0;
+    end else if (issue_run) begin
+      if (b_index == b_last_q) begin
+        b_index <= 1'b0;
+        a_index <= a_index + 1'b1;
+      end else begin
+        b_index <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (a_index)
+      2'd0: a_chunk = a_q[ChunkW-1:0];
+      2'd1: a_chunk = a_q[2*ChunkW-1:ChunkW];
+      default: a_chunk = a_q[3*ChunkW-1:2*ChunkW];
+    endcase
+  end
+
+  assign b_chunk = b_index ? b_q[2*ChunkW-1:ChunkW] : b_q[ChunkW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_q      <= 1'b0;
+      partial_valid_q <= 1'b0;
+      finish_q        <= 1'b0;
+      done            <= 1'b0;
+    end else begin
+      op_valid_q      <= issue_run;
+      partial_valid_q <= op_valid_q;
+      finish_q        <= partial_valid_q && partial_last_q;
+      done            <= finish_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_a_q          <= a_chunk;
+    op_b_q          <= b_chunk;
+    op_last_q       <= issue_last;
+    op_shift_q      <= a_index + {1'b0, b_index};
+    partial_q       <= op_a_q * op_b_q;
+    partial_last_q  <= op_last_q;
+    partial_shift_q <= op_shift_q;
+  end
+
+  // accumulate modulo 2^60, then apply the sign
+  assign partial_placed = {(MulProdW - PartialW)'(0), partial_q} << (ChunkW * partial_shift_q);
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      product <= '0;
+    end else if (partial_valid_q) begin
+      product <= product + partial_placed;
+    end else if (finish_q && negate_q) begin
+      product <= -product;
+    end
+  end
+
+endmodule
