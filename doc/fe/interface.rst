@@ -118,7 +118,7 @@ clear) gives its value to the next baseband sample that the ddc completes
 after the load reaches it. A sample already waiting on the ddc's output keeps
 its count, and a load in the cycle a sample completes applies to the sample
 after it. SAMPLE_COUNT reads the count that the next completed sample will
-carry. Every comparison
+carry. A SAMPLE_COUNT write with no strobe set loads nothing. Every comparison
 of two sample counts in the block is modular: the difference is taken modulo
 :math:`2^{32}` and read as a signed number.
 

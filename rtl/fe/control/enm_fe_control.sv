@@ -180,9 +180,12 @@ module enm_fe_control
   assign old_value = read_value;
   assign new_value = (old_value & ~byte_mask) | (pwdata & byte_mask);
 
+  // a write with no strobe set changes nothing, so no value of it is illegal
   always_comb begin
     illegal = 1'b0;
-    if (in_format) begin
+    if (pstrb == 4'b0000) begin
+      illegal = 1'b0;
+    end else if (in_format) begin
       if (format_field == 2'(FieldSpacing)) begin
         illegal = (new_value[SpacingW-1:0] != '0) &&
             ((new_value[SpacingW-1:0] < SpacingW'(SpacingMin)) ||
@@ -276,7 +279,7 @@ module enm_fe_control
       ctrl.count_value <= '0;
     end else begin
       ctrl.rep_we <= rep_write;
-      ctrl.count_load <= write_ok && hit_count;
+      ctrl.count_load <= write_ok && hit_count && (pstrb != 4'b0000);
       if (rep_write) begin
         ctrl.rep_addr <= rep_addr_q;
         ctrl.rep_data <= pwdata[RepWordW-1:0] & byte_mask[RepWordW-1:0];
