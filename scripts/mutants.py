@@ -8,11 +8,31 @@ import shutil
 import subprocess
 import sys
 
-TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "expect"]
-UNITS = ["ingest", "sbm", "viterbi", "list", "feedback", "transmit", "control"]
 COUNT = 30
-SEED = "enamel-harq-mutants"
+
+# each block keeps its own table, unit folders, draw seed and row prefix
+BLOCKS = {
+    "harq": {
+        "table": "dv/mutants/mutants.tsv",
+        "rtl": "rtl",
+        "units": ["ingest", "sbm", "viterbi", "list", "feedback", "transmit", "control"],
+        "seed": "enamel-harq-mutants",
+        "prefix": "M",
+    },
+    "fe": {
+        "table": "dv/fe/mutants/mutants.tsv",
+        "rtl": "rtl/fe",
+        "units": ["ddc", "ring", "corr", "sync", "resamp", "out", "control"],
+        "seed": "enamel-fe-mutants",
+        "prefix": "F",
+    },
+}
+TABLE = BLOCKS["harq"]["table"]
+UNITS = BLOCKS["harq"]["units"]
+RTL_ROOT = BLOCKS["harq"]["rtl"]
+SEED = BLOCKS["harq"]["seed"]
+PREFIX = BLOCKS["harq"]["prefix"]
 # expectations that are settled outside simulation
 NOT_RUN = ("equivalent", "waived")
 
@@ -49,7 +69,7 @@ SKIP = re.compile(
 
 
 def candidate_lines(unit):
-    folder = os.path.join("rtl", unit)
+    folder = os.path.join(RTL_ROOT, unit)
     lines = []
     for name in sorted(os.listdir(folder)):
         if not name.endswith(".sv"):
@@ -121,6 +141,10 @@ def write_table(rows):
 
 # the test that each file's mutants run against, from the list named before the colon
 TEST_OF_FILE = {
+    "rtl/fe/ddc/enm_fe_ddc.sv": "fe:overrun",
+    "rtl/fe/resamp/enm_fe_resamp_fetch.sv": "fe:stall_cut",
+    "rtl/fe/resamp/enm_fe_resamp_age.sv": "fe:stall_cut",
+    "rtl/fe/control/enm_fe_control.sv": "fe:regs_access",
     "rtl/ingest/enm_ingest.sv": "top:random_clean",
     "rtl/sbm/enm_sbm.sv": "top:timeout",
     "rtl/sbm/enm_sbm_rules.sv": "top:harq_erased",
@@ -134,6 +158,12 @@ TEST_OF_FILE = {
     "rtl/transmit/enm_transmit.sv": "top:tx_errors",
 }
 DEFAULT_TEST_OF_UNIT = {
+    "fe/ddc": "fe:burst_a0",
+    "fe/ring": "fe:burst_a0",
+    "fe/corr": "fe:burst_a0",
+    "fe/sync": "fe:random_bursts",
+    "fe/resamp": "fe:burst_ap4",
+    "fe/out": "fe:burst_ap4",
     "viterbi": "decoder:dec_noisy_mixed",
     "list": "decoder:dec_noisy_mixed",
     "transmit": "top:tx_loopback",
@@ -143,6 +173,16 @@ DEFAULT_TEST_OF_UNIT = {
 LISTS = {
     "top": ("dv/tests/top.list", "dv/tb/enm_tb.f", "enm_tb_top"),
     "decoder": ("dv/tests/decoder.list", "dv/unit/decoder/tb_decoder.f", "tb_decoder"),
+    "fe": ("dv/fe/tests/top.list", "dv/fe/tb/enm_fe_tb.f", "enm_fe_tb_top"),
+    "fesync": ("dv/fe/unit/sync/sync.list", "dv/fe/unit/sync/tb_sync.f", "tb_sync"),
+}
+
+# lists whose tests take their inputs from the reference model first
+PREPARE = {
+    "fe": "{python} dv/fe/tests/fe_gen.py {{name}} {{seed}} --folder {{folder}}",
+}
+VECTORS = {
+    "fesync": "dv/fe/unit/sync/sync_vectors.py",
 }
 
 
@@ -150,6 +190,8 @@ DECODER_C_FILES = ["dv/model/enm_ref_decoder.c", "dv/model/enm_ref_dpi.c"]
 
 
 def test_for(unit, path):
+    if path.startswith("rtl/fe/"):
+        return TEST_OF_FILE.get(path) or DEFAULT_TEST_OF_UNIT.get("fe/" + unit, "fe:burst_a0")
     return TEST_OF_FILE.get(path) or DEFAULT_TEST_OF_UNIT.get(unit, "top:random_clean")
 
 
@@ -189,7 +231,7 @@ def draw(args):
     next_id = len(rows) + 1
     for unit, path, number, text, kind in picks:
         rows.append({
-            "id": f"M{next_id:02d}", "unit": unit, "file": path, "line": str(number), "kind": kind,
+            "id": f"{PREFIX}{next_id:02d}", "unit": unit, "file": path, "line": str(number), "kind": kind,
             "old": text.strip(), "new": apply_operator(text).strip(), "test": test_for(unit, path),
             "ci": "no", "expect": "",
         })
@@ -234,6 +276,14 @@ def run_row(row, args):
         "--sim-cmd", args.sim_cmd, "--extra", extra if list_name == "decoder" else "",
         "--timeout", str(args.timeout),
     ]
+    if list_name in PREPARE:
+        command += ["--prepare", PREPARE[list_name].format(python=sys.executable)]
+    if list_name in VECTORS:
+        vectors = subprocess.run([sys.executable, VECTORS[list_name], "--out",
+                                  os.path.join(folder, "sim", "vectors")],
+                                 cwd=folder, capture_output=True, text=True)
+        if vectors.returncode != 0:
+            return "build error"
     result = subprocess.run(command, cwd=folder, capture_output=True, text=True)
     if result.returncode == 0:
         return "survived"
@@ -290,7 +340,9 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--block", choices=sorted(BLOCKS), default="harq")
     run_parser = sub.add_parser("run")
+    run_parser.add_argument("--block", choices=sorted(BLOCKS), default="harq")
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--build", default="build/mutants")
@@ -298,6 +350,10 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
+    global TABLE, UNITS, RTL_ROOT, SEED, PREFIX
+    block = BLOCKS[args.block]
+    TABLE, UNITS, RTL_ROOT = block["table"], block["units"], block["rtl"]
+    SEED, PREFIX = block["seed"], block["prefix"]
     if args.command == "draw":
         draw(args)
     else:
