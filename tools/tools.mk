@@ -5,7 +5,7 @@ SIMULATOR := poppy
 SYNTHESIS := gatesyn
 
 # simulation of one test: {filelist} {top} {seed} {plusargs} {extra} are filled in by the runner
-SIM_CMD := poppy sim -F {filelist} {extra} --top {top} --seed {seed} -initreg random:{seed} {plusargs}
+SIM_CMD := poppy sim -F {filelist} {extra} --top {top} --seed {seed} -initreg random:{seed} --stop-after-errors 100 {plusargs}
 
 # netlist and design-rule reading of the whole design: no latch, loop, undriven or multiply driven net
 ELAB_CMD = gatesyn lint --top enm_harq_top --rules chip --no-latches --portable \
