@@ -49,6 +49,17 @@ def run_one(test, args):
     )
     log_path = os.path.join(folder, "sim.log")
     start = time.time()
+    if args.prepare:
+        prepare = args.prepare.format(name=name, seed=seed, folder=os.path.abspath(folder))
+        prepare_log = os.path.join(folder, "prepare.log")
+        with open(prepare_log, "w") as log:
+            try:
+                code = subprocess.run(shlex.split(prepare), stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=args.timeout).returncode
+            except subprocess.TimeoutExpired:
+                code = "timeout"
+        if code != 0:
+            return name, seed, False, f"prepare {code}", time.time() - start, prepare_log
     with open(log_path, "w") as log:
         try:
             result = subprocess.run(
@@ -82,6 +93,8 @@ def main():
     parser.add_argument("--sim-cmd", required=True)
     parser.add_argument("--extra", default="")
     parser.add_argument("--only", default="")
+    parser.add_argument("--prepare", default="",
+                        help="command run before each simulation, with {name}, {seed} and {folder}")
     args = parser.parse_args()
 
     tests = read_list(args.list)

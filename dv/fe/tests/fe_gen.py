@@ -1,0 +1,1113 @@
+#!/usr/bin/env python3
+"""Stimulus and expected outcomes of one front end test, from the reference model."""
+
+import argparse
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "fe" / "model"))
+
+import fe_model as fm  # noqa: E402
+import fe_signal as fs  # noqa: E402
+
+# expected burst flags, as the testbench reads them
+CUT_OK = 1
+DROP_OK = 2
+RESET_OK = 4
+MEASURE = 8
+MUST_CUT = 16
+
+CAUSE_CUT = 1 << fm.CAUSES.index("CUT")
+ALL_CAUSES = (1 << len(fm.CAUSES)) - 1
+
+# cycle targets
+LATENCY_LIMIT = 8000
+GAP_LIMIT = 64
+RATE_LIMIT = 960
+
+# input spacing in cycles: near chirps, and over quiet stretches
+GAP_BUSY = 200
+NEVER = 1 << 40
+
+
+class SceneError(Exception):
+    pass
+
+
+# stimulus under construction
+
+@dataclass
+class Scene:
+    name: str
+    seed: int
+    ops: list = field(default_factory=list)
+    beats: int = 0
+    accepted_options: list = field(default_factory=lambda: [None])
+    outcome_options: list = field(default_factory=lambda: [None])
+    loose: set = field(default_factory=set)
+    measure: bool = False
+    rng: np.random.Generator = None
+
+    def __post_init__(self):
+        self.rng = np.random.default_rng(self.seed)
+
+    def samples(self, values, gap=GAP_BUSY):
+        values = np.asarray(values, dtype=np.int64)
+        gaps = np.broadcast_to(np.asarray(gap, dtype=np.int64), values.shape).copy()
+        self.ops.append(("beats", values, gaps))
+        self.beats += values.size
+
+    def quiet(self, count, gap=GAP_BUSY, rms=256.0):
+        self.samples(np.round(self.rng.standard_normal(count) * rms), gap)
+
+    def write(self, register, value, strobe=0xF):
+        self.ops.append(("write", fm.register_offset(register), value & fm.MASK32, strobe))
+
+    def read(self, register, mask=fm.MASK32):
+        self.ops.append(("read", fm.register_offset(register), mask))
+
+    def tb(self, line):
+        self.ops.append(("tb", line))
+
+    def model_stall(self, on):
+        self.ops.append(("stall", on))
+
+    def trigger_write(self, burst, beat, register, value, model_beat):
+        self.ops.append(("on_write", burst, beat, fm.register_offset(register), value, model_beat))
+
+    def overrun(self, count):
+        """A run of beats one cycle apart; the outcomes cover every plausible number accepted."""
+        # the input FIFO must be empty when the run starts
+        self.tb("pause 2000")
+        values = np.round(self.rng.standard_normal(count) * 64.0).astype(np.int64)
+        self.ops.append(("overrun", values))
+        self.beats += count
+
+    def race(self, register, value, model_beats, pause):
+        """A write played after a pause; the model sees it at the beat of the chosen outcome."""
+        self.ops.append(("race", fm.register_offset(register), value & fm.MASK32, model_beats, pause))
+
+    def reset(self, cycles=8, access=None):
+        self.ops.append(("reset", cycles, access))
+
+
+# settings
+
+@dataclass
+class Setup:
+    chirp: fs.Chirp
+    formats: list
+    threshold: int
+    span: int = 64
+    tolerance: int = 4211
+    ratio: int = 6554
+    carrier: int = fs.CARRIER_WORD
+
+
+def threshold_for(length):
+    # normalized metric threshold well above the 1/R of noise windows
+    if length <= 64:
+        return 19661
+    if length <= 128:
+        return 13107
+    if length <= 256:
+        return 9830
+    return 6554
+
+
+def short_classes(length, count=8):
+    """Classes with both chirps around a short data part, spacings far apart against the tolerance."""
+    formats = []
+    for c in range(count):
+        spacing = length + 192 + 96 * c
+        formats.append(fs.Format(spacing, 32, spacing - length - 32 - 24))
+    return formats
+
+
+def make_setup(length=128, formats=None, **changes):
+    chirp = fs.Chirp(length)
+    setup = Setup(chirp, formats or short_classes(length, 1), threshold_for(length))
+    for key, value in changes.items():
+        setattr(setup, key, value)
+    return setup
+
+
+def load_replica(scene, chirp, length=None):
+    replica = chirp.replica()
+    scene.write("REPLICA_ADDR", 0)
+    for entry_i, entry_q in replica[:length]:
+        scene.write("REPLICA_DATA", (int(entry_i) & 0xFF) | (int(entry_q) & 0xFF) << 8)
+
+
+def configure(scene, setup):
+    load_replica(scene, setup.chirp)
+    scene.write("REPLICA_LEN", setup.chirp.length)
+    scene.write("REPLICA_K", setup.chirp.coupling & 0xFFFF)
+    scene.write("THRESHOLD", setup.threshold)
+    scene.write("CLUSTER_SPAN", setup.span)
+    scene.write("DOPPLER_TOL", setup.tolerance)
+    scene.write("REF_RATIO", setup.ratio)
+    scene.write("CARRIER", setup.carrier)
+    for c in range(fm.CLASSES):
+        if c < len(setup.formats):
+            fmt = setup.formats[c]
+            scene.write(f"FORMAT_D{c}", fmt.spacing)
+            scene.write(f"FORMAT_L{c}", fmt.offset)
+            scene.write(f"FORMAT_N{c}", fmt.length)
+        else:
+            scene.write(f"FORMAT_D{c}", 0)
+    scene.write("IRQ_ENABLE", ALL_CAUSES)
+    scene.write("CTRL", 1)
+
+
+def lead_in(scene, setup, gap=GAP_BUSY):
+    """Quiet input until the correlator runs on full windows and the filter has settled."""
+    scene.quiet((setup.chirp.length + 96) * fs.DECIMATION, gap)
+
+
+def burst_samples(setup, fmt, scale=0.0, snr_db=20.0, paths=None, seed=0, layout="between",
+                  tail=None, lead=0):
+    """Converter samples of one burst: chirp, data, chirp, then enough quiet for its pairing."""
+    if layout == "ahead":
+        fmt = fs.chirps_ahead(fmt, setup.chirp.length)
+    burst = fs.Burst(fmt, setup.chirp, seed=seed)
+    extent = (burst.duration - burst.begin) * fs.INPUT_RATE * 1.01
+    delays = [p.delay for p in paths] if paths else [0.0]
+    if tail is None:
+        tail = (setup.span + max(delays) + 96) * fs.DECIMATION
+    count = int(lead + extent + tail)
+    placement = fs.Placement(burst, float(lead + 64), scale, paths if paths is not None else [fs.Path()])
+    stream = fs.make_stream([placement], count, snr_db, seed=seed + 1)
+    return stream.samples
+
+
+def add_burst(scene, setup, fmt=None, gap=GAP_BUSY, **options):
+    fmt = fmt or setup.formats[0]
+    options.setdefault("seed", int(scene.rng.integers(1 << 30)))
+    scene.samples(burst_samples(setup, fmt, **options), gap)
+
+
+def finish(scene, quiet=20000, most=4_000_000):
+    scene.tb(f"drain {quiet} {most}")
+    scene.tb("check")
+
+
+# rendering through the model
+
+@dataclass
+class Entry:
+    beats: list
+    flags: int
+    complete: int
+    outcome: str
+
+
+class Segment:
+    """The model between two resets."""
+
+    def __init__(self, first_beat, stalls, dropped):
+        self.first_beat = first_beat
+        self.model = fm.FeModel(stalls=stalls)
+        self.dropped = dropped
+
+
+def prescan(scene, accepted):
+    """Beat index of every op, stall windows and dropped beats per segment."""
+    positions = []
+    segments = [[0, [], [], None]]
+    beat = 0
+    for op in scene.ops:
+        positions.append(beat)
+        kind = op[0]
+        current = segments[-1]
+        if kind == "beats":
+            beat += op[1].size
+        elif kind == "overrun":
+            count = op[1].size
+            keep = count if accepted is None else accepted
+            current[2].extend(range(beat - current[0] + keep, beat - current[0] + count))
+            beat += count
+        elif kind == "stall":
+            if op[1]:
+                current[3] = beat - current[0]
+            else:
+                current[1].append((current[3], beat - current[0]))
+                current[3] = None
+        elif kind == "reset":
+            segments.append([beat, [], [], None])
+    for current in segments:
+        if current[3] is not None:
+            current[1].append((current[3], NEVER))
+    return positions, segments
+
+
+def render(scene, accepted=None, outcome=None):
+    """Plays the scene through the model; returns the stimulus lines, entries, counters and causes."""
+    positions, layout = prescan(scene, accepted)
+    lines = []
+    entries = []
+    segment = None
+    segment_number = -1
+    deferred = []
+
+    def start_segment(first):
+        nonlocal segment, segment_number
+        segment_number += 1
+        first_beat, stalls, dropped, _ = layout[segment_number]
+        assert first_beat == first
+        segment = Segment(first_beat, stalls, dropped)
+
+    def play(values):
+        """Beats through the model, split where deferred writes land."""
+        model = segment.model
+        start = model.beat
+        done = 0
+        while done < values.size:
+            stop = values.size
+            if deferred and deferred[0][0] - segment.first_beat < start + stop:
+                stop = max(deferred[0][0] - segment.first_beat - start, done)
+            if stop > done:
+                chunk_first = start + done
+                chunk_dropped = [d for d in segment.dropped if chunk_first <= d < start + stop]
+                model.run(values[done:stop], dropped=chunk_dropped)
+                done = stop
+            while deferred and deferred[0][0] - segment.first_beat <= start + done:
+                _, offset, value = deferred.pop(0)
+                model.write(offset, value)
+        return model
+
+    start_segment(0)
+    total_cycles = 0
+    for op in scene.ops:
+        if op[0] == "race":
+            deferred.append((op[3][outcome], op[1], op[2]))
+    deferred.sort(key=lambda item: item[0])
+    for op, position in zip(scene.ops, positions):
+        kind = op[0]
+        if kind == "beats":
+            values, gaps = op[1], op[2]
+            play(values)
+            total_cycles += int(gaps.sum())
+            lines.extend(f"s {int(v)} {int(g)}" for v, g in zip(values, gaps))
+        elif kind == "overrun":
+            values = op[1]
+            play(values)
+            total_cycles += values.size
+            lines.extend(f"s {int(v)} 1" for v in values)
+        elif kind == "write":
+            _, offset, value, strobe = op
+            ok = segment.model.write(offset, value, strobe)
+            lines.append(f"w {offset:03x} {value:08x} {strobe:x} {0 if ok else 1}")
+        elif kind == "read":
+            _, offset, mask = op
+            value = segment.model.read(offset)
+            if value is None:
+                lines.append(f"r {offset:03x} 00000000 00000000 1")
+            else:
+                lines.append(f"r {offset:03x} {value & fm.MASK32:08x} {mask:08x} 0")
+        elif kind == "tb":
+            lines.append(op[1])
+            words = op[1].split()
+            if words[0] in ("pause", "stall"):
+                total_cycles += int(words[1])
+        elif kind == "stall":
+            pass
+        elif kind == "race":
+            _, offset, value, _, pause = op
+            lines.append(f"pause {pause}")
+            lines.append(f"w {offset:03x} {value:08x} f 0")
+        elif kind == "on_write":
+            _, burst, beat, offset, value, model_beat = op
+            if model_beat < position:
+                raise SceneError(f"trigger write placed at beat {model_beat}, before beat {position}")
+            check_trigger_write(offset)
+            lines.append(f"on {burst} {beat} w {offset:03x} {value:08x} f 0")
+            deferred.append((model_beat, offset, value))
+            deferred.sort(key=lambda item: item[0])
+        elif kind == "reset":
+            _, cycles, access = op
+            entries.extend(collect(scene, segment, final=False))
+            start_segment(position)
+            kind_code, offset, value = 0, 0, 0
+            if access is not None:
+                if access[0] == "read":
+                    kind_code, offset = 1, fm.register_offset(access[1])
+                    value = segment.model.read(offset)
+                else:
+                    kind_code, offset, value = 2, fm.register_offset(access[1]), access[2]
+                    ok = segment.model.write(offset, value)
+                    if not ok:
+                        raise SceneError("the write after reset is refused by the model")
+            lines.append(f"reset {cycles} {kind_code} {offset:03x} {value & fm.MASK32:08x} ffffffff 0")
+            total_cycles += cycles
+        else:
+            raise SceneError(f"unknown op {kind}")
+    if deferred:
+        raise SceneError("a trigger write lies beyond the last beat")
+    entries.extend(collect(scene, segment, final=True))
+
+    result = segment.model.result()
+    counters = [result["counters"][name] for name in fm.COUNTERS]
+    irq = result["irq_status"]
+    watchdog = 2 * total_cycles + 8_000_000
+    lines[0:0] = [f"watchdog {watchdog}", "reset 8 0 000 00000000 ffffffff 0"]
+    scene.cycles = total_cycles
+    return lines, entries, counters, irq
+
+
+def check_trigger_write(offset):
+    # a triggered write lands at a time the generator does not know, so only registers that
+    # accept every write at any time may be used
+    name = fm.NAMES.get(offset)
+    if name not in ("CTRL", "IRQ_STATUS", "IRQ_ENABLE", "COUNTER_CLEAR", "THRESHOLD"):
+        raise SceneError(f"trigger write to {name} is not supported")
+
+
+def input_beat(segment, store_index):
+    """Global beat index of the converter beat that completed baseband sample store_index."""
+    accepted = 4 * store_index + 3
+    dropped = sorted(segment.dropped)
+    beat = accepted
+    for d in dropped:
+        if d <= beat:
+            beat += 1
+    return segment.first_beat + beat
+
+
+def available_beats(model, record):
+    """The burst's header and every sample whose window is already in the model's store."""
+    counts, _ = fm.window_counts(record)
+    newest = np.array([model._index_of(int(c)) for c in counts[:, -1]])
+    ready = int(np.count_nonzero(np.cumprod(newest < model.store.size)))
+    if ready == record.length:
+        return [data for data, _, _ in fm.out_stage(record, model._lookup)], True
+    return [data for data, _, _ in fm.out_stage(record, model._lookup, ready)[:-1]], False
+
+
+def collect(scene, segment, final):
+    """Expected entries of one segment, in pairing order."""
+    model = segment.model
+    if model.current is not None or model.queue:
+        if final:
+            raise SceneError("records still waiting at the end of the stimulus")
+    outcomes = []
+    for kind, _, payload in model.log:
+        if kind in ("burst", "cut", "drop", "disable_drop"):
+            outcomes.append((kind, payload))
+    if not final:
+        if model.current is not None:
+            outcomes.append(("pending", model.current.record))
+        outcomes.extend(("pending", record) for record in model.queue)
+    entries = []
+    for kind, record in outcomes:
+        store_index = model._index_of(record.made_at)
+        complete = input_beat(segment, store_index)
+        flags = MEASURE if scene.measure else 0
+        loose = record.sequence in scene.loose
+        beats, whole = available_beats(model, record)
+        if kind == "burst":
+            if loose:
+                flags |= CUT_OK
+        elif kind == "cut":
+            if not whole:
+                raise SceneError(f"cut burst {record.sequence} without its full data")
+            flags |= CUT_OK if loose else MUST_CUT
+        elif kind in ("drop", "disable_drop"):
+            if not loose:
+                continue
+            if not whole:
+                raise SceneError(f"dropped burst {record.sequence} without its full data")
+            flags |= DROP_OK | CUT_OK
+        else:
+            flags |= RESET_OK
+        if not final:
+            flags |= RESET_OK
+        entries.append(Entry(beats, flags, complete, kind))
+    return entries
+
+
+def expected_world(scene, entries, counters, irq):
+    lines = ["world"]
+    cut_add = any(e.flags & (CUT_OK | MUST_CUT | DROP_OK) for e in entries)
+    base = list(counters)
+    if cut_add:
+        listed = sum(1 for e in entries if e.outcome in ("cut", "drop", "disable_drop")
+                     and e.flags & (CUT_OK | MUST_CUT | DROP_OK))
+        base[3] = counters[3] - listed
+        if base[3] < 0:
+            raise SceneError("more listed cuts than counted")
+        irq &= ~CAUSE_CUT
+    for entry in entries:
+        lines.append(f"burst {entry.flags} {entry.complete} {len(entry.beats)}")
+        lines.extend(f"{b & fm.MASK32:08x}" for b in entry.beats)
+    lines.append("counters " + " ".join(str(c) for c in base) + f" {int(cut_add)}")
+    lines.append(f"irq {irq:02x} {ALL_CAUSES:02x}")
+    return lines
+
+
+def generate(scene, folder):
+    folder.mkdir(parents=True, exist_ok=True)
+    stimulus = None
+    worlds = []
+    summary = []
+    for accepted, outcome in [(a, o) for a in scene.accepted_options for o in scene.outcome_options]:
+        lines, entries, counters, irq = render(scene, accepted, outcome)
+        if stimulus is None:
+            stimulus = lines
+        elif lines != stimulus:
+            raise SceneError("the stimulus or a register read differs between outcomes")
+        worlds.append(expected_world(scene, entries, counters, irq))
+        summary.append((accepted, len(entries), counters, irq, [e.outcome for e in entries]))
+    (folder / "stimulus.txt").write_text("\n".join(stimulus) + "\n")
+    text = []
+    for world in worlds:
+        text.extend(world)
+    (folder / "expected.txt").write_text("\n".join(text) + "\n")
+    return summary
+
+
+# tests
+
+TESTS = {}
+
+
+def test(function):
+    TESTS[function.__name__.removeprefix("t_")] = function
+    return function
+
+
+def expect_syncs(scene, count):
+    scene.expected_syncs = count
+
+
+def doppler_test(scale):
+    def build(scene):
+        setup = make_setup(256, [fs.Format(1024, 32, 640)])
+        configure(scene, setup)
+        lead_in(scene, setup)
+        add_burst(scene, setup, scale=scale, snr_db=15.0)
+        finish(scene)
+        expect_syncs(scene, 1)
+    return build
+
+
+for _name, _scale in (("burst_am4", -4e-3), ("burst_am2", -2e-3), ("burst_a0", 0.0),
+                      ("burst_ap2", 2e-3), ("burst_ap4", 4e-3)):
+    TESTS[_name] = doppler_test(_scale)
+
+
+def default_test(scale):
+    def build(scene):
+        setup = make_setup(1024, [fs.DEFAULT_FORMAT], span=480)
+        configure(scene, setup)
+        lead_in(scene, setup, gap=400)
+        add_burst(scene, setup, scale=scale, snr_db=10.0, gap=400)
+        finish(scene)
+        expect_syncs(scene, 1)
+    return build
+
+
+TESTS["burst_default"] = default_test(4e-3)
+TESTS["burst_default_am4"] = default_test(-4e-3)
+
+
+@test
+def t_format_classes(scene):
+    setup = make_setup(64, short_classes(64, 8))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    order = scene.rng.permutation(8)
+    for c in order:
+        add_burst(scene, setup, setup.formats[c], scale=float(scene.rng.uniform(-4e-3, 4e-3)))
+    finish(scene)
+    expect_syncs(scene, 8)
+
+
+@test
+def t_layout_ahead(scene):
+    setup = make_setup(128, [fs.chirps_ahead(fs.Format(512, 32, 400), 128)])
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, fs.Format(512, 32, 400), layout="ahead", scale=-3e-3)
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+@test
+def t_bursts_close(scene):
+    setup = make_setup(128, short_classes(128, 2))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, setup.formats[0], tail=8 * fs.DECIMATION, scale=1e-3)
+    add_burst(scene, setup, setup.formats[1], scale=-1e-3)
+    finish(scene)
+    expect_syncs(scene, 2)
+
+
+def overlapping_bursts(scene, setup, parts, snr_db=20.0):
+    """One stream of several bursts, each part (format, layout, start in baseband samples, scale)."""
+    placements = []
+    end = 0.0
+    for fmt, layout, start, scale in parts:
+        if layout == "ahead":
+            fmt = fs.chirps_ahead(fmt, setup.chirp.length)
+        burst = fs.Burst(fmt, setup.chirp, seed=int(scene.rng.integers(1 << 30)))
+        at = 64.0 + start * fs.DECIMATION
+        placements.append(fs.Placement(burst, at, scale))
+        end = max(end, at + (burst.duration - burst.begin) * fs.INPUT_RATE * 1.01)
+    count = int(end + (setup.span + 96) * fs.DECIMATION)
+    return fs.make_stream(placements, count, snr_db, seed=int(scene.rng.integers(1 << 30))).samples
+
+
+@test
+def t_chirp_during_output(scene):
+    # the first burst carries its data behind both chirps, so it is still being output when the
+    # next burst's first chirp arrives in the middle of that data
+    first = fs.Format(448, 32, 900)
+    second = fs.Format(640, 32, 400)
+    setup = make_setup(128, [fs.chirps_ahead(first, 128), second])
+    configure(scene, setup)
+    lead_in(scene, setup)
+    scene.tb("ready 60")
+    data_start = setup.chirp.length - 1 + first.spacing + 64
+    scene.samples(overlapping_bursts(scene, setup, [(first, "ahead", 0, 0.0),
+                                                   (second, "between", data_start + 300, 2e-3)]))
+    finish(scene)
+    expect_syncs(scene, 2)
+
+
+@test
+def t_multipath_echo(scene):
+    # echo inside the tolerance at negative Doppler
+    setup = make_setup(256, [fs.Format(2048, 32, 1600)])
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, scale=-2e-3, paths=[fs.Path(0.0, 1.0), fs.Path(8.0, 10 ** (-2 / 20))])
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+@test
+def t_multipath_ten(scene):
+    setup = make_setup(256, [fs.Format(1024, 32, 640)], span=480)
+    configure(scene, setup)
+    lead_in(scene, setup)
+    paths = [fs.Path(30.0 * i, 0.9 ** i) for i in range(10)]
+    add_burst(scene, setup, scale=1e-3, paths=paths)
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+@test
+def t_multipath_rising(scene):
+    # the stronger echo lands just past a span of 8, so the cluster must grow to reach it
+    setup = make_setup(128, [fs.Format(640, 32, 400)], span=8)
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, scale=2e-3, paths=[fs.Path(0.0, 0.35), fs.Path(9.0, 1.0)])
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+@test
+def t_noise_only(scene):
+    setup = make_setup(128, short_classes(128, 4))
+    configure(scene, setup)
+    stream = fs.noise_stream(0.15, seed=scene.seed)
+    scene.samples(stream.samples, 120)
+    finish(scene)
+    expect_syncs(scene, 0)
+
+
+@test
+def t_noise_impulsive(scene):
+    setup = make_setup(128, short_classes(128, 4))
+    configure(scene, setup)
+    stream = fs.noise_stream(0.15, seed=scene.seed, click_rate=100.0)
+    scene.samples(stream.samples, 120)
+    finish(scene)
+    expect_syncs(scene, 0)
+
+
+@test
+def t_unpaired_age(scene):
+    # chirp pairs whose spacing fits no class
+    setup = make_setup(128, [fs.Format(700, 32, 400)])
+    configure(scene, setup)
+    lead_in(scene, setup)
+    for _ in range(2):
+        add_burst(scene, setup, fs.Format(420, 32, 200))
+    scene.quiet(900 * fs.DECIMATION, 120)
+    finish(scene)
+    expect_syncs(scene, 0)
+
+
+@test
+def t_history_full(scene):
+    setup = make_setup(64, [fs.Format(6144, 32, 400)])
+    configure(scene, setup)
+    lead_in(scene, setup)
+    for _ in range(6):
+        add_burst(scene, setup, fs.Format(300, 32, 150))
+    finish(scene)
+    expect_syncs(scene, 0)
+
+
+@test
+def t_queue_busy(scene):
+    # the first burst holds m_bb while three more pair; the last finds the queue full
+    setup = make_setup(64, short_classes(64, 1))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    scene.tb("on 0 12 stall 1000000000")
+    scene.model_stall(True)
+    add_burst(scene, setup)
+    for _ in range(3):
+        add_burst(scene, setup)
+    scene.quiet(64 * fs.DECIMATION)
+    scene.model_stall(False)
+    scene.tb("release")
+    scene.quiet(64 * fs.DECIMATION)
+    finish(scene)
+    expect_syncs(scene, 3)
+
+
+@test
+def t_stall_cut(scene):
+    setup = make_setup(64, short_classes(64, 1))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    scene.tb("on 0 12 stall 1000000000")
+    scene.model_stall(True)
+    add_burst(scene, setup)
+    scene.quiet(8400 * fs.DECIMATION, 60)
+    scene.model_stall(False)
+    scene.tb("release")
+    add_burst(scene, setup)
+    finish(scene)
+    expect_syncs(scene, 2)
+
+
+@test
+def t_queued_overwritten(scene):
+    setup = make_setup(64, short_classes(64, 1))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    scene.tb("on 0 12 stall 1000000000")
+    scene.model_stall(True)
+    add_burst(scene, setup)
+    add_burst(scene, setup)
+    scene.quiet(8400 * fs.DECIMATION, 60)
+    scene.model_stall(False)
+    scene.tb("release")
+    # the second record may be dropped at the head or cut with no sample delivered
+    scene.loose = {1}
+    add_burst(scene, setup)
+    finish(scene)
+    expect_syncs(scene, 3)
+
+
+@test
+def t_overrun(scene):
+    setup = make_setup(64, short_classes(64, 1))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    scene.overrun(12)
+    scene.quiet(64 * fs.DECIMATION)
+    add_burst(scene, setup)
+    finish(scene)
+    scene.accepted_options = [4, 5, 6, 7, 8]
+    expect_syncs(scene, 1)
+
+
+def probe(scene_builder, name, seed):
+    """Records of a first pass, for tests that place writes relative to them."""
+    scene = Scene(name, seed)
+    scene_builder(scene, None)
+    _, entries, _, _ = render(scene)
+    return entries
+
+
+@test
+def t_enable_mid_burst(scene):
+    def build(scene, found):
+        setup = make_setup(64, short_classes(64, 1))
+        configure(scene, setup)
+        lead_in(scene, setup)
+        if found is not None:
+            scene.tb("on 0 12 stall 1000000000")
+            scene.model_stall(True)
+            scene.trigger_write(0, 12, "CTRL", 0, found[0].complete + 40)
+        add_burst(scene, setup, seed=11)
+        scene.quiet(200 * fs.DECIMATION)
+        if found is not None:
+            scene.model_stall(False)
+            scene.tb("release")
+        scene.write("CTRL", 1)
+        lead_in(scene, setup)
+        add_burst(scene, setup, seed=12)
+        finish(scene)
+
+    found = probe(build, scene.name, scene.seed)
+    build(scene, found)
+    expect_syncs(scene, 2)
+
+
+@test
+def t_enable_queued(scene):
+    # a queued record is dropped and counted when enable clears
+    setup = make_setup(64, short_classes(64, 1))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    scene.tb("on 0 12 stall 1000000000")
+    scene.model_stall(True)
+    add_burst(scene, setup)
+    add_burst(scene, setup)
+    scene.write("CTRL", 0)
+    scene.quiet(64 * fs.DECIMATION)
+    scene.model_stall(False)
+    scene.tb("release")
+    scene.write("CTRL", 1)
+    lead_in(scene, setup)
+    add_burst(scene, setup)
+    finish(scene)
+    expect_syncs(scene, 3)
+
+
+@test
+def t_replica_enabled(scene):
+    # replica and count writes while enabled are refused and change nothing
+    setup = make_setup(128, short_classes(128, 1))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    scene.write("REPLICA_ADDR", 5)
+    for value in (0x7F7F, 0x8080, 0x0000):
+        scene.write("REPLICA_DATA", value)
+    scene.write("SAMPLE_COUNT", 0x12345678)
+    for name in ("REPLICA_ADDR", "REPLICA_COUNT", "REPLICA_LEN"):
+        scene.read(name)
+    add_burst(scene, setup, scale=-1e-3)
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+@test
+def t_replica_length(scene):
+    # enable and lengths beyond the entries loaded are refused
+    setup = make_setup(512, [fs.Format(1024, 32, 400)])
+    scene.write("CTRL", 1)
+    scene.read("CTRL")
+    load_replica(scene, setup.chirp, 300)
+    scene.read("REPLICA_COUNT")
+    for length in (512, 1024, 301, 63, 1025, 2047):
+        scene.write("REPLICA_LEN", length)
+    scene.read("REPLICA_LEN")
+    scene.write("REPLICA_LEN", 300)
+    scene.read("REPLICA_LEN")
+    load_replica(scene, setup.chirp)
+    scene.read("REPLICA_COUNT")
+    scene.write("REPLICA_LEN", 1024)
+    scene.write("REPLICA_LEN", 513)
+    configure(scene, setup)
+    scene.read("REPLICA_LEN")
+    lead_in(scene, setup, gap=300)
+    add_burst(scene, setup, gap=300, scale=3e-3)
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+@test
+def t_pair_race(scene):
+    # one format write lands somewhere in the cycles around a pairing; the pairing must use the
+    # old value or the new one
+    setup = make_setup(128, short_classes(128, 1))
+    fmt = setup.formats[0]
+    samples = burst_samples(setup, fmt, scale=1e-3, seed=scene.seed)
+    probe_scene = Scene(scene.name, scene.seed)
+    configure(probe_scene, setup)
+    lead_in(probe_scene, setup)
+    first = probe_scene.beats
+    probe_scene.samples(samples)
+    finish(probe_scene)
+    _, entries, _, _ = render(probe_scene)
+    if len(entries) != 1:
+        raise SceneError("the race burst does not sync")
+    complete = entries[0].complete
+
+    choice = scene.seed % 3
+    register, value = [("FORMAT_L0", fmt.offset + 7), ("FORMAT_N0", fmt.length - 9),
+                       ("REPLICA_K", setup.chirp.coupling - 300)][choice]
+    after = (scene.seed * 7) % 14
+    pause = (scene.seed * 37) % 180
+    configure(scene, setup)
+    lead_in(scene, setup)
+    assert scene.beats == first
+    split = complete - first + 1 + after
+    scene.samples(samples[:split])
+    scene.race(register, value, {"before": complete, "after": complete + 1}, pause)
+    scene.samples(samples[split:])
+    finish(scene)
+    scene.outcome_options = ["before", "after"]
+    scene.note = f"{register} written {after} beats and {pause} cycles after the completing beat"
+    expect_syncs(scene, 1)
+
+
+@test
+def t_count_wrap(scene):
+    setup = make_setup(128, short_classes(128, 1))
+    fmt = setup.formats[0]
+    ahead = (setup.chirp.length + 96) + 16 + setup.chirp.length + fmt.spacing // 2
+    scene.write("SAMPLE_COUNT", (1 << 32) - ahead)
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, scale=-3e-3)
+    scene.read("SAMPLE_COUNT")
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+def after_reset_beat(scene):
+    # an input beat in the first cycle after reset
+    scene.samples(np.round(scene.rng.standard_normal(1) * 256.0), 1)
+
+
+@test
+def t_reset_mid_burst(scene):
+    setup = make_setup(128, short_classes(128, 1))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    samples = burst_samples(setup, setup.formats[0], seed=scene.seed)
+    scene.samples(samples[: samples.size // 2])
+    scene.reset(8, ("read", "VERSION"))
+    after_reset_beat(scene)
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, scale=2e-3)
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+@test
+def t_reset_mid_output(scene):
+    setup = make_setup(128, short_classes(128, 1))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    scene.tb("on 0 20 stall 1000000000")
+    scene.model_stall(True)
+    add_burst(scene, setup)
+    scene.quiet(32 * fs.DECIMATION)
+    scene.reset(5, ("write", "THRESHOLD", 3000))
+    scene.tb("release")
+    after_reset_beat(scene)
+    scene.read("THRESHOLD")
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, scale=-2e-3)
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+@test
+def t_reset_mid_load(scene):
+    setup = make_setup(128, short_classes(128, 1))
+    load_replica(scene, setup.chirp, 70)
+    scene.reset(3, ("write", "REPLICA_ADDR", 0))
+    after_reset_beat(scene)
+    scene.read("REPLICA_COUNT")
+    scene.read("REPLICA_ADDR")
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, scale=4e-3)
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+@test
+def t_target_cycles(scene):
+    # the largest replica with an input beat every 960 cycles while bursts are output
+    fmt = fs.Format(1536, 32, 400)
+    setup = make_setup(1024, [fmt])
+    configure(scene, setup)
+    lead_in(scene, setup, gap=400)
+    scene.tb(f"target rate {RATE_LIMIT}")
+    scene.tb(f"target latency {LATENCY_LIMIT}")
+    scene.tb(f"target gap {GAP_LIMIT}")
+    for scale in (-4e-3, 4e-3):
+        add_burst(scene, setup, gap=RATE_LIMIT, scale=scale, snr_db=10.0)
+    scene.measure = True
+    finish(scene)
+    expect_syncs(scene, 2)
+
+
+def all_addresses():
+    return list(range(0, 0x100, 4)) + [0x100, 0x200, 0x7FC, 0xFFC, 0x001, 0x002, 0x003, 0x04A, 0x085]
+
+
+STATUS_MASK = 0xFFFFFFFE
+
+
+def read_all(scene):
+    for address in all_addresses():
+        scene.read(address, STATUS_MASK if address == fm.REGISTERS["STATUS"] else fm.MASK32)
+
+
+@test
+def t_regs_reset(scene):
+    read_all(scene)
+    finish(scene, quiet=100)
+
+
+@test
+def t_regs_access(scene):
+    # every address with all ones, zero and a pattern, read back after each
+    for value in (0xFFFFFFFF, 0x00000000, 0xA5C3_0F69, 0x0000_0040, 0x5A3C_F096):
+        for address in all_addresses():
+            scene.write(address, value)
+        read_all(scene)
+    finish(scene, quiet=100)
+
+
+@test
+def t_regs_random(scene):
+    # random addresses, values and strobes; reads checked against the model as they go
+    addresses = all_addresses()
+    for _ in range(600):
+        address = int(scene.rng.choice(addresses))
+        if scene.rng.random() < 0.5:
+            value = int(scene.rng.integers(1 << 32))
+            if scene.rng.random() < 0.5:
+                value &= int(scene.rng.choice([0x7, 0x3F, 0x7FF, 0x1FFF, 0xFFFF]))
+            if address == fm.REGISTERS["CTRL"]:
+                value &= ~1
+            scene.write(address, value, int(scene.rng.integers(16)))
+        else:
+            scene.read(address, STATUS_MASK if address == fm.REGISTERS["STATUS"] else fm.MASK32)
+    read_all(scene)
+    finish(scene, quiet=100)
+
+
+@test
+def t_regs_strobes(scene):
+    # each byte lane of every writable register alone, then in pairs, read back after each
+    writable = [a for a in all_addresses()[:64] if fm.NAMES.get(a) not in fm.READ_ONLY
+                and fm.NAMES.get(a) not in ("REPLICA_DATA", None)]
+    for strobe in (0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x5, 0xA, 0x0, 0xF):
+        for address in writable:
+            value = int(scene.rng.integers(1 << 32))
+            if address == fm.REGISTERS["CTRL"]:
+                value &= ~1
+            scene.write(address, value, strobe)
+            scene.read(address, STATUS_MASK if address == fm.REGISTERS["STATUS"] else fm.MASK32)
+    # replica entries with both field bytes strobed, and with none
+    scene.write("REPLICA_ADDR", 0)
+    for strobe in (0x3, 0x0, 0xF, 0x7, 0xB):
+        scene.write("REPLICA_DATA", int(scene.rng.integers(1 << 32)), strobe)
+        scene.read("REPLICA_ADDR")
+        scene.read("REPLICA_COUNT")
+    finish(scene, quiet=100)
+
+
+@test
+def t_regs_counters(scene):
+    # OVERRUN saturates, survives other clears, clears, and counts again; the cause stays until written
+    scene.write("IRQ_ENABLE", 0x10, 0x1)
+    scene.quiet(40, 200)
+    scene.overrun(70000)
+    scene.tb("pause 2000")
+    scene.read("OVERRUN")
+    scene.read("IRQ_STATUS")
+    scene.write("COUNTER_CLEAR", 0x0F)
+    scene.read("OVERRUN")
+    scene.write("COUNTER_CLEAR", 0x10, 0x0)
+    scene.read("OVERRUN")
+    scene.write("COUNTER_CLEAR", 0x10, 0xE)
+    scene.read("OVERRUN")
+    scene.write("COUNTER_CLEAR", 0x10, 0x1)
+    scene.read("OVERRUN")
+    for name in ("SYNCS", "UNPAIRED", "BUSY", "CUT", "COUNTER_CLEAR"):
+        scene.read(name)
+    scene.write("IRQ_STATUS", 0x10, 0x2)
+    scene.read("IRQ_STATUS")
+    scene.write("IRQ_STATUS", 0x0F)
+    scene.read("IRQ_STATUS")
+    scene.write("IRQ_ENABLE", 0x00)
+    scene.read("IRQ_STATUS")
+    scene.write("IRQ_ENABLE", 0x1F)
+    scene.read("IRQ_STATUS")
+    scene.write("IRQ_STATUS", 0x10)
+    scene.read("IRQ_STATUS")
+    scene.quiet(8, 200)
+    scene.overrun(12)
+    scene.quiet(8, 200)
+    finish(scene, quiet=100)
+    scene.accepted_options = [4, 5, 6, 7, 8]
+
+
+@test
+def t_random_bursts(scene):
+    rng = scene.rng
+    length = int(rng.choice([64, 128, 256]))
+    formats = short_classes(length, 4)
+    setup = make_setup(length, formats, span=int(rng.choice([16, 64, 200])))
+    configure(scene, setup)
+    lead_in(scene, setup)
+    scene.tb(f"ready {int(rng.integers(40, 101))}")
+    for _ in range(3):
+        paths = [fs.Path()]
+        for _ in range(int(rng.integers(0, 3))):
+            paths.append(fs.Path(float(rng.uniform(3, 40)), float(rng.uniform(0.2, 0.8))))
+        add_burst(scene, setup, formats[int(rng.integers(4))], scale=float(rng.uniform(-4e-3, 4e-3)),
+                  snr_db=float(rng.uniform(8, 25)), paths=paths,
+                  layout="ahead" if rng.random() < 0.25 else "between")
+        scene.quiet(int(rng.integers(0, 400)))
+    finish(scene)
+
+
+def build_scene(name, seed):
+    if name not in TESTS:
+        raise SceneError(f"no test named {name}")
+    scene = Scene(name, seed)
+    TESTS[name](scene)
+    return scene
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("name", nargs="?")
+    parser.add_argument("seed", nargs="?", type=int, default=1)
+    parser.add_argument("--folder", default=".")
+    parser.add_argument("--list", action="store_true", help="print the test names")
+    args = parser.parse_args()
+    if args.list:
+        print("\n".join(sorted(TESTS)))
+        return 0
+    if args.name is None:
+        parser.error("a test name is needed")
+    try:
+        scene = build_scene(args.name, args.seed)
+        summary = generate(scene, Path(args.folder))
+    except SceneError as error:
+        print(f"fe_gen: {args.name}: {error}", file=sys.stderr)
+        return 1
+    print(f"about {scene.cycles / 1e6:.1f} M cycles of input")
+    if getattr(scene, "note", None):
+        print(scene.note)
+    for accepted, bursts, counters, irq, outcomes in summary:
+        label = "" if accepted is None else f"accepted {accepted}: "
+        print(f"{label}{bursts} bursts {outcomes}, counters {counters}, causes 0x{irq:02x}")
+    expected = getattr(scene, "expected_syncs", None)
+    if expected is not None:
+        syncs = summary[0][2][0]
+        if syncs != expected:
+            print(f"fe_gen: {args.name}: the model syncs {syncs} bursts where the test needs {expected}",
+                  file=sys.stderr)
+            return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
