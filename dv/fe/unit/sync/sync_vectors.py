@@ -1,0 +1,460 @@
+#!/usr/bin/env python3
+"""Metric streams for the sync unit testbench, with the records and events that
+the bit-exact model expects, one file per test."""
+
+import argparse
+import importlib.util
+import random
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[4]
+MODEL_PATH = ROOT / "dv" / "fe" / "model" / "fe_model.py"
+
+CORR_W = 18
+MASK32 = (1 << 32) - 1
+
+
+def load_model():
+    if not MODEL_PATH.exists():
+        sys.exit(f"bit-exact model missing: {MODEL_PATH}")
+    spec = importlib.util.spec_from_file_location("fe_model", MODEL_PATH)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+fe = load_model()
+
+
+class Stream:
+    """Builds a correlator output stream, runs the model on it and writes the commands."""
+
+    def __init__(self, name, count=0, seed=1):
+        self.name = name
+        self.count = count & MASK32
+        self.rng = np.random.default_rng(seed)
+        self.settings = fe.Settings()
+        self.settings.format_d = [0] * fe.CLASSES
+        self.settings.format_l = [0] * fe.CLASSES
+        self.settings.format_n = [1] * fe.CLASSES
+        self.sync = fe.Sync(self.settings, occupancy=self.occupancy, listener=self.listen)
+        self.lines = []
+        self.sink_open = True
+        self.queued = []
+        self.enabled = False
+        self.pending = None
+        self.totals = {"record": 0, "busy": 0, "unpaired": 0, "cut": 0}
+        self.level = 5000**2
+
+    # model hooks
+
+    def occupancy(self, _count):
+        return len(self.queued)
+
+    def listen(self, event):
+        if self.pending is None:
+            return
+        if event.kind in self.pending:
+            self.pending[event.kind] += 1
+        if event.kind == "record":
+            self.pending_records.append(event.payload)
+
+    # register writes, taken while the unit is idle
+
+    def config(self, span=None, ratio=None, tol=None, k=None, carrier=None):
+        s = self.settings
+        s.cluster_span = span if span is not None else s.cluster_span
+        s.ref_ratio = ratio if ratio is not None else s.ref_ratio
+        s.doppler_tol = tol if tol is not None else s.doppler_tol
+        s.replica_k = k if k is not None else s.replica_k
+        s.carrier = carrier if carrier is not None else s.carrier
+        self.lines.append(
+            f"cfg {s.cluster_span:x} {s.ref_ratio:x} {s.doppler_tol:x} {s.replica_k & 0xFFFF:x} "
+            f"{s.carrier:x}")
+
+    def format(self, cls, spacing, offset, length):
+        self.settings.format_d[cls] = spacing
+        self.settings.format_l[cls] = offset
+        self.settings.format_n[cls] = length
+        self.lines.append(f"fmt {cls:x} {spacing:x} {offset:x} {length:x}")
+
+    def enable(self):
+        self.sync.start()
+        self.enabled = True
+        self.lines.append("enable")
+
+    def disable(self):
+        cut = len(self.queued)
+        for line in self.queued:
+            self.lines.remove(line)
+        self.queued = []
+        self.totals["cut"] += cut
+        self.sync.stop()
+        self.enabled = False
+        self.lines.append(f"disable {cut:x}")
+
+    def reset(self):
+        """Reset at some cycle after the last sample; records still queued are lost."""
+        for line in self.queued:
+            self.lines.remove(line)
+        self.queued = []
+        self.sync = fe.Sync(self.settings, occupancy=self.occupancy, listener=self.listen)
+        self.enabled = False
+        self.lines.append("reset")
+
+    def sink(self, open_):
+        self.sink_open = open_
+        self.lines.append(f"sink {int(open_)}")
+
+    def drain(self):
+        self.queued = []
+        self.sink(True)
+        self.lines.append("drain")
+
+    # samples
+
+    def samples(self, corr):
+        """Feeds complex correlation values, one per processed sample."""
+        corr = np.asarray(corr)
+        ci = np.clip(np.round(corr.real), -(1 << 17), (1 << 17) - 1).astype(np.int64)
+        cq = np.clip(np.round(corr.imag), -(1 << 17), (1 << 17) - 1).astype(np.int64)
+        for i, q in zip(ci.tolist(), cq.tolist()):
+            metric = i * i + q * q
+            energy = int(self.rng.integers(1 << 30, 1 << 34))
+            above = metric >= self.level
+            self.feed(i, q, metric, energy, above)
+
+    def feed(self, ci, cq, metric, energy, above):
+        self.pending = {"unpaired": 0, "record": 0, "busy": 0}
+        self.pending_records = []
+        self.sync.feed(self.count, ci, cq, metric, energy, above)
+        hist = len(self.sync.history)
+        p = self.pending
+        self.lines.append(
+            f"smp {self.count:x} {ci & 0x3FFFF:x} {cq & 0x3FFFF:x} {metric:x} {energy:x} "
+            f"{int(above)} {p['unpaired']:x} {p['record']:x} {p['busy']:x} {hist:x}")
+        for record in self.pending_records:
+            line = self.record_line(record)
+            self.lines.append(line)
+            if not self.sink_open:
+                self.queued.append(line)
+        for kind in ("unpaired", "record", "busy"):
+            self.totals[kind] += p[kind]
+        self.pending = None
+        self.count = (self.count + 1) & MASK32
+
+    @staticmethod
+    def record_line(r):
+        return (f"rec {r.format_class:x} {r.sequence:x} {r.first_refined:x} {r.step & MASK32:x} "
+                f"{r.scale & MASK32:x} {r.start:x} {r.rot:x} {r.length:x} {r.metric_first:x} "
+                f"{r.metric_second:x} {r.energy_first:x}")
+
+    def noise(self, length, sigma=40.0):
+        return (self.rng.normal(0, sigma, length) + 1j * self.rng.normal(0, sigma, length))
+
+    def quiet(self, length, sigma=40.0):
+        self.samples(self.noise(length, sigma))
+
+    def write(self, folder):
+        self.lines.append("end")
+        path = Path(folder) / f"{self.name}.vec"
+        path.write_text("\n".join(self.lines) + "\n")
+        return path
+
+
+def burst(length, paths, sigma=40.0, rng=None, lobe=1.0, smooth=False):
+    """Correlation of a chirp over length samples: paths are (position, amplitude, phase)."""
+    rng = rng if rng is not None else np.random.default_rng(0)
+    n = np.arange(length, dtype=np.float64)
+    out = rng.normal(0, sigma, length) + 1j * rng.normal(0, sigma, length)
+    for position, amplitude, phase in paths:
+        x = (n - position) / lobe
+        shape = np.exp(-x * x) if smooth else np.sinc(x)
+        out += amplitude * shape * np.exp(1j * phase)
+    return out
+
+
+def chirp_pair(stream, gap_before, spacing, scale, paths, tail, lobe=1.0, smooth=False):
+    """Two copies of one multipath chirp, the second spacing / (1 + scale) after the first."""
+    first = gap_before + 0.37
+    second = first + spacing / (1.0 + scale)
+    end = int(second + tail)
+    shifted = [(first + p, a, ph) for p, a, ph in paths]
+    shifted += [(second + p * 1.0, a, ph + 0.7) for p, a, ph in paths]
+    stream.samples(burst(end, shifted, rng=stream.rng, lobe=lobe, smooth=smooth))
+
+
+# cases
+
+def case_single_pair(folder):
+    s = Stream("sync_single_pair", count=1000, seed=11)
+    s.config(span=32)
+    s.format(0, 400, 30, 100)
+    s.enable()
+    chirp_pair(s, 40, 400, 2e-3, [(0, 60000, 0.3)], 60)
+    chirp_pair(s, 80, 400, -3.5e-3, [(0, 45000, 2.0)], 60)
+    s.quiet(40)
+    return s.write(folder)
+
+
+def case_echo_tolerance(folder):
+    # direct path and an echo 12 samples later at -2 dB, negative Doppler
+    s = Stream("sync_echo_tolerance", count=50000, seed=12)
+    s.config(span=32)
+    s.format(0, 1000, 100, 500)
+    s.enable()
+    echo = 60000 * 10 ** (-2 / 20)
+    chirp_pair(s, 50, 1000, -2e-3, [(0, 60000, 0.1), (12, echo, 1.9)], 80)
+    s.quiet(30)
+    return s.write(folder)
+
+
+def case_ten_arrivals(folder):
+    # ten resolved arrivals 30 samples apart, the strongest is the tenth
+    s = Stream("sync_ten_arrivals", count=7, seed=13)
+    s.config(span=480, ratio=6554)
+    s.format(0, 1500, 200, 800)
+    s.enable()
+    paths = [(30 * p, 20000 + 1500 * p, 0.4 * p) for p in range(9)] + [(270, 70000, 1.1)]
+    chirp_pair(s, 40, 1500, 1e-3, paths, 520)
+    s.quiet(20)
+    # the same with a ratio that only the strongest meets
+    s.config(ratio=60000)
+    chirp_pair(s, 40, 1500, -1e-3, paths, 520)
+    s.quiet(20)
+    return s.write(folder)
+
+
+def case_rising_end(folder):
+    # a window of 8 samples ends on the rising edge of a strong echo
+    s = Stream("sync_rising_end", count=123456, seed=14)
+    s.config(span=8, ratio=6554)
+    s.format(0, 600, 40, 200)
+    s.enable()
+    s.level = 10000**2
+    chirp_pair(s, 40, 600, 4e-3, [(0, 20000, 0.0), (8, 80000, 1.3)], 40, lobe=2.5, smooth=True)
+    s.quiet(30)
+    return s.write(folder)
+
+
+def case_history_full(folder):
+    # ten clusters that pair with nothing, then one that pairs with the fourth
+    s = Stream("sync_history_full", count=0, seed=15)
+    s.config(span=16)
+    s.format(0, 6144, 64, 100)
+    s.enable()
+    peaks = [40 + 100 * p for p in range(10)]
+    peaks.append(peaks[3] + 6144)
+    length = peaks[-1] + 60
+    s.samples(burst(length, [(p + 0.2, 50000, 0.5 * i) for i, p in enumerate(peaks)], rng=s.rng))
+    return s.write(folder)
+
+
+def case_ageing(folder):
+    # entries age out one per sample, also after the span shrinks at a completion
+    s = Stream("sync_ageing", count=2**31 - 500, seed=16)
+    s.config(span=16)
+    s.format(0, 200, 10, 50)
+    s.enable()
+    s.samples(burst(120, [(20.3, 50000, 0.1), (70.6, 40000, 1.1)], rng=s.rng))
+    s.quiet(300)
+    s.format(0, 2000, 10, 50)
+    s.samples(burst(200, [(20.3, 50000, 0.1), (50.2, 50000, 0.6), (90.8, 40000, 1.1)], rng=s.rng))
+    s.format(0, 64, 10, 50)
+    s.format(1, 100, 10, 50)
+    s.samples(burst(120, [(30.5, 50000, 0.1)], rng=s.rng))
+    s.quiet(200)
+    return s.write(folder)
+
+
+def case_two_fit(folder):
+    # two entries fit: the earliest pairs, the later one leaves with it, the lowest class wins
+    s = Stream("sync_two_fit", count=900, seed=17)
+    s.config(span=8, tol=18874)
+    s.format(2, 1000, 50, 300)
+    s.format(5, 1010, 70, 400)
+    s.format(7, 3000, 0, 10)
+    s.enable()
+    peaks = [20.2, 100.4, 110.1, 1105.3]
+    s.samples(burst(1160, [(p, 50000, 0.3 * i) for i, p in enumerate(peaks)], rng=s.rng))
+    return s.write(folder)
+
+
+def case_busy_drop(folder):
+    s = Stream("sync_busy_drop", count=77, seed=18)
+    s.config(span=16)
+    s.format(0, 300, 20, 100)
+    s.enable()
+    s.sink(False)
+    for n in range(4):
+        chirp_pair(s, 30, 300, (n - 1.5) * 1e-3, [(0, 50000, 0.2 * n)], 30)
+    s.drain()
+    chirp_pair(s, 30, 300, 1e-3, [(0, 50000, 0.9)], 30)
+    s.quiet(20)
+    return s.write(folder)
+
+
+def case_disable_queued(folder):
+    s = Stream("sync_disable_queued", count=5000, seed=19)
+    s.config(span=16)
+    s.format(0, 300, 20, 100)
+    s.enable()
+    s.sink(False)
+    chirp_pair(s, 30, 300, 1e-3, [(0, 50000, 0.2)], 30)
+    chirp_pair(s, 30, 300, -1e-3, [(0, 50000, 0.7)], 30)
+    s.samples(burst(80, [(30.4, 50000, 0.3)], rng=s.rng))
+    s.disable()
+    s.sink(True)
+    s.count = 90000
+    s.enable()
+    chirp_pair(s, 30, 300, 2e-3, [(0, 50000, 1.2)], 30)
+    s.quiet(20)
+    return s.write(folder)
+
+
+def case_count_wrap(folder):
+    s = Stream("sync_count_wrap", count=(1 << 32) - 380, seed=20)
+    s.config(span=24, k=0xFC00)
+    s.format(0, 400, 300, 100)
+    s.format(1, 350, 20, 60)
+    s.enable()
+    chirp_pair(s, 20, 400, -4e-3, [(0, 50000, 0.2), (5, 30000, 1.0)], 40)
+    s.samples(burst(120, [(30.4, 50000, 0.3)], rng=s.rng))
+    s.quiet(500)
+    return s.write(folder)
+
+
+def case_plateau(folder):
+    # equal metrics: the earliest of two equal strongest arrivals, a flat top at the end of a
+    # window, a fraction that reaches the clamp, a flat parabola (q = 0) and an arrival on the
+    # first sample
+    s = Stream("sync_plateau", count=3000, seed=21)
+    s.config(span=48)
+    s.format(0, 200, 10, 20)
+    s.enable()
+    low = [40 + 30j, -20 + 10j]
+    weak = [8000 + 100j * k for k in range(8)]
+    part = low * 3
+    for value in weak:
+        part += [value, low[0]]
+    part += [30000 + 40000j, low[0], 40000 + 30000j, low[1]]
+    s.samples(part)
+    s.quiet(221 - len(part))
+    s.samples([low[0], 60000 + 1000j, low[1]])
+    s.quiet(400)
+
+    s.config(span=8)
+    s.samples([low[0]] + [10000 + 5000j * k for k in range(8)] + [35000 + 10000j, low[1]])
+    s.quiet(196)
+    s.samples([low[0], 52000 + 1000j, low[1]])
+    s.quiet(400)
+    s.samples([low[0], 54576 + 14528j, 54578 + 14528j, 48697 + 28608j, low[1]])
+    s.quiet(195)
+    s.samples([low[0], 50000 + 20000j, low[1]])
+    s.quiet(300)
+    s.samples([low[0], 30778 + 36733j, 30779 + 36733j, 31628 + 36004j, low[1]])
+    s.quiet(195)
+    s.samples([low[0], 50000 + 20000j, low[1]])
+    s.quiet(300)
+
+    s.disable()
+    s.enable()
+    s.samples([50000 + 0j, low[0]])
+    s.quiet(197)
+    s.samples([low[1], 50000 + 9000j, low[0]])
+    s.quiet(40)
+    return s.write(folder)
+
+
+def case_random(folder, seed):
+    rng = random.Random(seed)
+    s = Stream(f"sync_random_{seed}", count=rng.randrange(1 << 32), seed=seed)
+    classes = rng.sample(range(fe.CLASSES), rng.randint(1, 4))
+    spacings = {}
+    for cls in classes:
+        spacings[cls] = rng.randint(64, 1200)
+        s.format(cls, spacings[cls], rng.randint(0, 2000), rng.randint(1, 4000))
+    s.config(span=rng.randint(8, 64), ratio=rng.randint(0, 65535), tol=rng.randint(0, 65535),
+             k=rng.randint(0, 65535), carrier=rng.randrange(1 << 32))
+    s.level = rng.choice([1 << 20, 5000**2, 12000**2])
+    s.enable()
+
+    def pair():
+        paths = [(0, rng.uniform(15000, 90000), rng.uniform(0, 6.3))]
+        for _p in range(rng.randint(0, 4)):
+            paths.append((rng.uniform(2, 60), rng.uniform(5000, 90000), rng.uniform(0, 6.3)))
+        cls = rng.choice(classes)
+        chirp_pair(s, rng.randint(10, 200), spacings[cls], rng.uniform(-4e-3, 4e-3), paths,
+                   rng.randint(20, 150), lobe=rng.uniform(0.8, 2.5), smooth=rng.random() < 0.3)
+
+    for _ in range(rng.randint(15, 25)):
+        kind = rng.random()
+        if kind < 0.55:
+            pair()
+        elif kind < 0.7:
+            paths = [(rng.uniform(20, 80), rng.uniform(5000, 90000), rng.uniform(0, 6.3))
+                     for _p in range(rng.randint(1, 4))]
+            s.samples(burst(rng.randint(100, 400), paths, rng=s.rng, lobe=rng.uniform(0.8, 2.5)))
+        elif kind < 0.78:
+            cls = rng.choice(classes)
+            s.format(cls, rng.randint(64, 1200), rng.randint(0, 2000), rng.randint(1, 4000))
+            spacings[cls] = s.settings.format_d[cls]
+            s.config(span=rng.randint(8, 64), ratio=rng.randint(0, 65535))
+        elif kind < 0.86:
+            s.quiet(rng.randint(50, 1500))
+        elif kind < 0.92:
+            s.sink(False)
+            for _p in range(rng.randint(1, 4)):
+                pair()
+            s.drain()
+        elif kind < 0.96:
+            s.sink(False)
+            pair()
+            s.disable()
+            s.sink(True)
+            s.count = rng.randrange(1 << 32)
+            s.enable()
+        else:
+            s.sink(False)
+            pair()
+            s.reset()
+            s.sink(True)
+            s.enable()
+    s.quiet(60)
+    return s.write(folder)
+
+
+CASES = [
+    case_single_pair,
+    case_echo_tolerance,
+    case_ten_arrivals,
+    case_rising_end,
+    case_history_full,
+    case_ageing,
+    case_two_fit,
+    case_busy_drop,
+    case_disable_queued,
+    case_count_wrap,
+    case_plateau,
+]
+
+RANDOM_SEEDS = list(range(1, 13))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    folder = Path(args.out)
+    folder.mkdir(parents=True, exist_ok=True)
+    for case in CASES:
+        case(folder)
+    for seed in RANDOM_SEEDS:
+        case_random(folder, seed)
+
+
+if __name__ == "__main__":
+    main()
