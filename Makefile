@@ -3,10 +3,12 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 RTL_LIST := rtl/enm_harq.f
+FE_RTL_LIST := rtl/enm_fe.f
 TB_LIST := dv/tb/enm_tb.f
 MACRO_MODELS := $(sort $(wildcard dv/macro_models/*.sv))
 MACRO_MODELS_CAT := $(BUILD)/elab/macro_models.sv
 LINT_SRCS := -F $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
+FE_LINT_SRCS := -F $(FE_RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 
 include tools/tools.mk
 
@@ -18,7 +20,7 @@ include tools/netlist.mk
 include syn/layout/layout.mk
 include tools/pnr.mk
 
-.PHONY: synth coverage coverage-report
+.PHONY: synth synth-fe coverage coverage-report
 
 # synth: the whole design at the slow corner, failing on negative setup slack
 synth:
@@ -27,6 +29,13 @@ synth:
 	if [ -f $(SYN_OUT)/summary.txt ] && [ $$status -le 1 ]; then cat $(SYN_OUT)/summary.txt; \
 	else tail -n 40 $(SYN_OUT)/synth.log; fi; \
 	echo "synthesis log: $(SYN_OUT)/synth.log"; exit $$status
+
+# synth-fe: the front end at the slow corner with its macros
+FE_SYN_UNITS := enm_fe_ddc enm_fe_ring enm_fe_corr enm_fe_sync enm_fe_resamp enm_fe_out enm_fe_control
+
+synth-fe:
+	$(MAKE) synth SYN_TOP=enm_fe_top SYN_FILELIST=$(FE_RTL_LIST) SYN_SDC=syn/enm_fe.sdc \
+		SYN_OUT=$(BUILD)/synth-fe SYN_UNITS="$(FE_SYN_UNITS)"
 
 # coverage: every top-level test in the coverage build, failing on a missed goal
 coverage:
@@ -41,7 +50,7 @@ coverage-report:
 
 ci: lint elab test mutants-ci coverage formal
 
-.PHONY: mutants-equiv test-decoder test-sw test-saturation test-sbm all ci lint lint-verilator lint-slang lint-format elab test test-models test-top model ber tables-check clean
+.PHONY: fe-tables-report test-fe-cordic test-fe-sync mutants-equiv test-decoder test-sw test-saturation test-sbm all ci lint lint-verilator lint-slang lint-format elab test test-models test-top test-fe test-fe-models model ber tables-check clean
 
 all: lint elab test
 
@@ -51,12 +60,16 @@ lint: lint-verilator lint-slang lint-format tables-check
 lint-verilator:
 	verilator --lint-only -Wall --top-module enm_harq_top -Wno-MULTITOP \
 		$(LINT_SRCS) rtl/lint/enm_waivers.vlt
+	verilator --lint-only -Wall --top-module enm_fe_top -Wno-MULTITOP \
+		$(FE_LINT_SRCS) rtl/lint/enm_waivers.vlt
 
 # waived: casts that only match at the default sizes (the manager is parameterized
 # for formal), and defaults kept in unique case statements as a safe state
 lint-slang:
 	slang --top enm_harq_top -Wextra -Werror -Wno-useless-cast -Wno-case-redundant-default \
 		-F $(RTL_LIST) $(MACRO_MODELS)
+	slang --top enm_fe_top -Wextra -Werror -Wno-useless-cast -Wno-case-redundant-default \
+		-F $(FE_RTL_LIST) $(MACRO_MODELS)
 
 RTL_SOURCES := $(shell find rtl -name '*.sv')
 
@@ -67,23 +80,31 @@ lint-format:
 
 tables-check:
 	$(PYTHON) scripts/code_design.py --check
+	$(PYTHON) scripts/fe_design.py --check
+
+# fe-tables-report: the front end's filter and interpolator figures
+fe-tables-report:
+	$(PYTHON) scripts/fe_design.py --report
 
 # elab: the synthesis reader refuses latches, loops and undriven or multiply driven nets
 elab: $(MACRO_MODELS_CAT)
 	$(ELAB_CMD)
+	$(ELAB_FE_CMD)
 
 $(MACRO_MODELS_CAT): $(MACRO_MODELS)
 	@mkdir -p $(dir $@)
 	cat $^ > $@
 
 # test: model checks, then every listed simulation
-test: test-models test-sw test-decoder test-sbm test-top
+test: test-models test-sw test-decoder test-sbm test-top test-fe-cordic test-fe-sync test-fe-models test-fe
 
 # test-sw: the register header against the register map
 test-sw:
 	@mkdir -p $(BUILD)/sw
 	$(CC) -std=c11 -Wall -Wextra -Werror -pedantic -I sw -o $(BUILD)/sw/regs_check dv/sw/enm_harq_regs_check.c
 	$(BUILD)/sw/regs_check
+	$(CC) -std=c11 -Wall -Wextra -Werror -pedantic -I sw -o $(BUILD)/sw/fe_regs_check dv/sw/enm_fe_regs_check.c
+	$(BUILD)/sw/fe_regs_check
 
 # test-saturation: a per-link counter driven to saturation, outside CI
 test-saturation:
@@ -100,6 +121,18 @@ test-decoder:
 		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)' \
 		--extra "$(abspath dv/model/enm_ref_decoder.c dv/model/enm_ref_dpi.c)"
 
+test-fe-cordic:
+	$(PYTHON) scripts/run_tests.py --list dv/fe/unit/cordic/cordic.list --filelist dv/fe/unit/cordic/tb_cordic.f \
+		--top tb_cordic --known dv/tests/known_issues.list --build $(BUILD)/test-fe-cordic \
+		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)'
+
+# test-fe-sync: the sync unit testbench, on vectors from the bit-exact model
+test-fe-sync:
+	$(PYTHON) dv/fe/unit/sync/sync_vectors.py --out $(BUILD)/test-fe-sync/vectors
+	$(PYTHON) scripts/run_tests.py --list dv/fe/unit/sync/sync.list --filelist dv/fe/unit/sync/tb_sync.f \
+		--top tb_sync --known dv/tests/known_issues.list --build $(BUILD)/test-fe-sync \
+		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)'
+
 test-sbm:
 	$(PYTHON) scripts/run_tests.py --list dv/tests/sbm.list --filelist dv/unit/sbm/tb_sbm.f \
 		--top tb_sbm --known dv/tests/known_issues.list --build $(BUILD)/test-sbm \
@@ -109,6 +142,16 @@ test-top:
 	$(PYTHON) scripts/run_tests.py --list dv/tests/top.list --filelist $(TB_LIST) \
 		--top enm_tb_top --known dv/tests/known_issues.list --build $(BUILD)/test \
 		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)'
+
+# test-fe: the front end's top-level tests, each generated by the reference model first
+test-fe:
+	$(PYTHON) scripts/run_tests.py --list dv/fe/tests/top.list --filelist dv/fe/tb/enm_fe_tb.f \
+		--top enm_fe_tb_top --known dv/fe/tests/known_issues.list --build $(BUILD)/test-fe \
+		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)' \
+		--prepare '$(PYTHON) dv/fe/tests/fe_gen.py {name} {seed} --folder {folder}'
+
+test-fe-models:
+	$(PYTHON) -m pytest -q dv/fe/model
 
 # formal: manager proofs at reduced sizes, one SymbiYosys task after another
 FORMAL_TASKS := own bound bound2 free free2 reach
