@@ -176,8 +176,9 @@ including one whose record is dropped, so a gap shows a drop.
 
 A cut burst ends with one extra beat after the samples already delivered. It
 has ``m_bb_tlast`` and ``m_bb_tuser[1]`` set and carries the number of sample
-beats delivered in bits 15:0 (bits 31:16 are zero). A burst delivered in full
-is never followed by such a beat. Bursts are output in the order in which
+beats delivered in bits 15:0 (bits 31:16 are zero). The header is always
+delivered in full, so a cut beat follows at least the eight header beats. A
+burst delivered in full is never followed by such a beat. Bursts are output in the order in which
 their second chirps were found, and no sample beat is repeated or skipped
 inside a burst. ``m_bb_tvalid`` follows the AXI4-Stream rules: once high it
 stays high with stable data until accepted.
@@ -406,6 +407,9 @@ entirely or not at all. The order of a write and a completion decided in the
 same cycle is free. For the ageing span the start of detection is the sync unit's
 taking of the first correlator result after ENABLE is set, and the span is
 computed from the registers at that time.
+
+Records wait in a queue of two. A record leaves the queue when the resampler
+takes it to start its burst, so two records can wait while a third is output.
 
 Detection
 ---------
