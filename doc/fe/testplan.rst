@@ -347,18 +347,9 @@ Not covered
 Known issues
 ------------
 
-``dv/fe/tests/known_issues.list`` holds the tests that fail, each with its
-reason. They run and are reported but do not fail ``make test-fe``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - regs_random
-     - A REPLICA_DATA write whose strobes cover neither field byte loads an
-       entry in the model and nothing in the RTL. The specification does not
-       yet say which is right.
+``dv/fe/tests/known_issues.list`` holds the tests that fail on a known design
+issue, each with its reason. They run and are reported but do not fail
+``make test-fe``. The list is empty at this revision.
 
 Design review coverage
 ----------------------
