@@ -24,6 +24,8 @@ module enm_fe_cordic
   logic signed [WideW-1:0] y_q;
   logic signed [PhaseW-1:0] z_q;
   logic [IterW-1:0] iter_q;
+  logic [CordicIters-1:0] shift_sel_q;
+  logic [PhaseW-1:0] step_angle_q;
   logic run_q;
 
   logic signed [WideW-1:0] x_load;
@@ -33,7 +35,7 @@ module enm_fe_cordic
 
   logic signed [WideW-1:0] x_shift;
   logic signed [WideW-1:0] y_shift;
-  logic [PhaseW-1:0] step_angle;
+  logic [IterW-2:0] next_iter;
   logic turn_up;
 
   // fold into the right half plane
@@ -47,9 +49,29 @@ module enm_fe_cordic
   assign y_load = flip ? -WideW'(y_in) : WideW'(y_in);
   assign z_load = flip ? $signed(angle - 32'h8000_0000) : $signed(angle);
 
-  assign x_shift = x_q >>> iter_q;
-  assign y_shift = y_q >>> iter_q;
-  assign step_angle = enm_fe_tables_pkg::CordicAtan[iter_q[IterW-2:0]];
+  // shift select and table angle come from registers, so an iteration is one add
+  always_comb begin
+    x_shift = '0;
+    y_shift = '0;
+    for (int unsigned i = 0; i < CordicIters; i++) begin
+      if (shift_sel_q[i]) begin
+        x_shift = x_shift | (x_q >>> i);
+        y_shift = y_shift | (y_q >>> i);
+      end
+    end
+  end
+
+  assign next_iter = iter_q[IterW-2:0] + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      shift_sel_q  <= CordicIters'(1);
+      step_angle_q <= enm_fe_tables_pkg::CordicAtan[0];
+    end else if (run_q) begin
+      shift_sel_q  <= shift_sel_q << 1;
+      step_angle_q <= enm_fe_tables_pkg::CordicAtan[next_iter];
+    end
+  end
 
   if (Vectoring) begin : g_dir_vector
     assign turn_up = y_q[WideW-1];
@@ -72,22 +94,30 @@ module enm_fe_cordic
     end
   end
 
-  // datapath
+  // datapath, both directions formed and the sign choosing between them last
+  logic signed [ WideW-1:0] x_up;
+  logic signed [ WideW-1:0] x_down;
+  logic signed [ WideW-1:0] y_up;
+  logic signed [ WideW-1:0] y_down;
+  logic signed [PhaseW-1:0] z_up;
+  logic signed [PhaseW-1:0] z_down;
+
+  assign x_up   = x_q - y_shift;
+  assign y_up   = y_q + x_shift;
+  assign z_up   = z_q - $signed(step_angle_q);
+  assign x_down = x_q + y_shift;
+  assign y_down = y_q - x_shift;
+  assign z_down = z_q + $signed(step_angle_q);
+
   always_ff @(posedge clk) begin
     if (start) begin
       x_q <= x_load;
       y_q <= y_load;
       z_q <= z_load;
     end else if (run_q) begin
-      if (turn_up) begin
-        x_q <= x_q - y_shift;
-        y_q <= y_q + x_shift;
-        z_q <= z_q - $signed(step_angle);
-      end else begin
-        x_q <= x_q + y_shift;
-        y_q <= y_q - x_shift;
-        z_q <= z_q + $signed(step_angle);
-      end
+      x_q <= turn_up ? x_up : x_down;
+      y_q <= turn_up ? y_up : y_down;
+      z_q <= turn_up ? z_up : z_down;
     end
   end
 

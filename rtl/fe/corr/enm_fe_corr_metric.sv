@@ -33,8 +33,8 @@ module enm_fe_corr_metric
   localparam logic [ScheduleW-1:0] StepRound = 5'd0;
   localparam logic [ScheduleW-1:0] StepSaturate = 5'd1;
   localparam logic [ScheduleW-1:0] StepAbs = 5'd2;
-  localparam logic [ScheduleW-1:0] StepCompare = 5'd17;
-  localparam logic [ScheduleW-1:0] StepLast = 5'd18;
+  localparam logic [ScheduleW-1:0] StepCompare = 5'd21;
+  localparam logic [ScheduleW-1:0] StepLast = 5'd22;
 
   typedef enum logic [1:0] {
     TargetNone   = 2'd0,
@@ -153,12 +153,12 @@ module enm_fe_corr_metric
         operand_b   = OperandW'(energy[EnergyW-1:2*OperandW]);
         issue_shift = 2'd3;
       end
-      5'd13: begin
+      5'd15: begin
         issue_target = TargetLimit;
         operand_a = OperandW'(threshold);
         operand_b = scaled[OperandW-1:0];
       end
-      5'd14: begin
+      5'd16: begin
         issue_target = TargetLimit;
         operand_a = OperandW'(threshold);
         operand_b = scaled[ScaledW-1:OperandW];
@@ -171,23 +171,35 @@ module enm_fe_corr_metric
     endcase
   end
 
-  // multiplier, registered on both sides
+  // multiplier in two 18 x 9 halves, registered on both sides, then the placed product
+  localparam int unsigned HalfW = OperandW / 2;
+  localparam int unsigned HalfProdW = OperandW + HalfW;
+
   logic [OperandW-1:0] mul_a_q;
   logic [OperandW-1:0] mul_b_q;
+  logic [HalfProdW-1:0] half_lo_q;
+  logic [HalfProdW-1:0] half_hi_q;
   logic [MulW-1:0] product_q;
+  logic [ScaleW-1:0] placed_q;
   target_e mul_target_q;
+  target_e half_target_q;
   target_e product_target_q;
+  target_e placed_target_q;
   logic [1:0] mul_shift_q;
+  logic [1:0] half_shift_q;
   logic [1:0] product_shift_q;
-  logic [ScaleW-1:0] shifted_product;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort || start) begin
       mul_target_q <= TargetNone;
+      half_target_q <= TargetNone;
       product_target_q <= TargetNone;
+      placed_target_q <= TargetNone;
     end else begin
       mul_target_q <= issue ? issue_target : TargetNone;
-      product_target_q <= mul_target_q;
+      half_target_q <= mul_target_q;
+      product_target_q <= half_target_q;
+      placed_target_q <= product_target_q;
     end
   end
 
@@ -197,11 +209,13 @@ module enm_fe_corr_metric
       mul_b_q <= operand_b;
       mul_shift_q <= issue_shift;
     end
-    product_q <= mul_a_q * mul_b_q;
-    product_shift_q <= mul_shift_q;
+    half_lo_q <= mul_a_q * mul_b_q[HalfW-1:0];
+    half_hi_q <= mul_a_q * mul_b_q[OperandW-1:HalfW];
+    half_shift_q <= mul_shift_q;
+    product_q <= (MulW'(half_hi_q) << HalfW) + MulW'(half_lo_q);
+    product_shift_q <= half_shift_q;
+    placed_q <= ScaleW'(product_q) << (OperandW * product_shift_q);
   end
-
-  assign shifted_product = ScaleW'(product_q) << (OperandW * product_shift_q);
 
   // accumulation and threshold test
   logic [  LimitW-1:0] limit_q;
@@ -215,13 +229,15 @@ module enm_fe_corr_metric
       scale_q <= '0;
       limit_q <= '0;
     end else begin
-      case (product_target_q)
-        TargetNone: begin
-        end
-        TargetMetric: metric <= metric + product_q;
-        TargetScale:  scale_q <= scale_q + shifted_product;
-        TargetLimit:  limit_q <= limit_q + LimitW'(shifted_product);
-      endcase
+      if (placed_target_q == TargetMetric) begin
+        metric <= metric + MetricW'(placed_q);
+      end
+      if (placed_target_q == TargetScale) begin
+        scale_q <= scale_q + placed_q;
+      end
+      if (placed_target_q == TargetLimit) begin
+        limit_q <= limit_q + LimitW'(placed_q);
+      end
     end
     if (run_q && step_q == StepCompare) begin
       above <= metric_scaled >= limit_q;

@@ -78,12 +78,31 @@ module enm_fe_ddc
 
   // nco, kept negated for the mixer
   logic [PhaseW-1:0] angle_q;
+  logic [PhaseW-1:0] angle_next_q;
+  logic [PhaseW-1:0] carrier_q;
+  logic [1:0] advance_q;
+
+  // the phase steps two cycles after the pop, which is safe because the next pop
+  // waits for the mixer, and keeps the fifo control off the adder
+  always_ff @(posedge clk) begin
+    if (fifo_pop) begin
+      carrier_q <= ctrl.carrier_inc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    angle_next_q <= angle_q - carrier_q;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      angle_q <= '0;
-    end else if (fifo_pop) begin
-      angle_q <= angle_q - ctrl.carrier_inc;
+      angle_q   <= '0;
+      advance_q <= '0;
+    end else begin
+      advance_q <= {advance_q[0], fifo_pop};
+      if (advance_q[1]) begin
+        angle_q <= angle_next_q;
+      end
     end
   end
 

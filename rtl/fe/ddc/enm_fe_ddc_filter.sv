@@ -90,7 +90,6 @@ module enm_fe_ddc_filter
   logic signed [IqW-1:0] operand_q;
   logic signed [IqW-1:0] coef;
   logic operand_valid;
-  logic operand_first;
   logic operand_last;
 
   always_ff @(posedge clk) begin
@@ -99,47 +98,66 @@ module enm_fe_ddc_filter
     coef    <= select_coef;
   end
 
-  // products
+  // products in two stages, the coefficient split into a signed high and an unsigned low byte
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned PartW = IqW + ByteW + 1;
+
+  logic signed [PartW-1:0] part_hi_i;
+  logic signed [PartW-1:0] part_lo_i;
+  logic signed [PartW-1:0] part_hi_q;
+  logic signed [PartW-1:0] part_lo_q;
+  logic part_valid;
+  logic part_last;
+
+  always_ff @(posedge clk) begin
+    part_hi_i <= operand_i * $signed(coef[IqW-1:ByteW]);
+    part_lo_i <= operand_i * $signed({1'b0, coef[ByteW-1:0]});
+    part_hi_q <= operand_q * $signed(coef[IqW-1:ByteW]);
+    part_lo_q <= operand_q * $signed({1'b0, coef[ByteW-1:0]});
+  end
+
   logic signed [ProductW-1:0] product_i;
   logic signed [ProductW-1:0] product_q;
   logic product_valid;
-  logic product_first;
   logic product_last;
 
   always_ff @(posedge clk) begin
-    product_i <= operand_i * coef;
-    product_q <= operand_q * coef;
+    product_i <= (ProductW'(part_hi_i) <<< ByteW) + ProductW'(part_lo_i);
+    product_q <= (ProductW'(part_hi_q) <<< ByteW) + ProductW'(part_lo_q);
   end
 
-  // accumulators
+  // accumulators, cleared as the result is taken so that no select sits before the adder
   logic signed [AccW-1:0] acc_i;
   logic signed [AccW-1:0] acc_q;
   logic acc_done;
 
   always_ff @(posedge clk) begin
-    if (product_valid) begin
-      acc_i <= (product_first ? '0 : acc_i) + AccW'(product_i);
-      acc_q <= (product_first ? '0 : acc_q) + AccW'(product_q);
+    if (!rst_n || acc_done) begin
+      acc_i <= '0;
+      acc_q <= '0;
+    end else if (product_valid) begin
+      acc_i <= acc_i + AccW'(product_i);
+      acc_q <= acc_q + AccW'(product_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       operand_valid <= 1'b0;
-      operand_first <= 1'b0;
       operand_last  <= 1'b0;
+      part_valid    <= 1'b0;
+      part_last     <= 1'b0;
       product_valid <= 1'b0;
-      product_first <= 1'b0;
       product_last  <= 1'b0;
       acc_done      <= 1'b0;
       done          <= 1'b0;
     end else begin
       operand_valid <= issue;
-      operand_first <= issue && (tap == '0);
       operand_last  <= issue && tap_last;
-      product_valid <= operand_valid;
-      product_first <= operand_first;
-      product_last  <= operand_last;
+      part_valid    <= operand_valid;
+      part_last     <= operand_last;
+      product_valid <= part_valid;
+      product_last  <= part_last;
       acc_done      <= product_valid && product_last;
       done          <= acc_done;
     end

@@ -138,12 +138,28 @@ module enm_fe_out
     end
   end
 
-  // theta_j = j * rot
+  // theta_j = j * rot, stepped two cycles after the sample to keep the handshake off
+  // the adder, which is safe because the next sample waits for the rotator
+  logic [PhaseW-1:0] theta_next;
+  logic [1:0] advance;
+
+  always_ff @(posedge clk) begin
+    theta_next <= theta + rot_inc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      advance <= '0;
+    end else begin
+      advance <= {advance[0] && !take_start, take_sample};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (take_start) begin
       theta <= '0;
-    end else if (take_sample) begin
-      theta <= theta + rot_inc;
+    end else if (advance[1]) begin
+      theta <= theta_next;
     end
   end
 

@@ -32,16 +32,20 @@ module enm_fe_resamp_farrow
   localparam int unsigned HighW = YW - LowW;
   localparam int unsigned OutShift = 4;
 
-  typedef enum logic [2:0] {
-    HornerIdle = 3'd0,
-    HornerMul  = 3'd1,
-    HornerAdd  = 3'd2,
-    HornerWait = 3'd3,
-    HornerOut  = 3'd4
+  typedef enum logic [3:0] {
+    HornerIdle  = 4'd0,
+    HornerSum   = 4'd1,
+    HornerMul   = 4'd2,
+    HornerPart  = 4'd3,
+    HornerRound = 4'd4,
+    HornerAdd   = 4'd5,
+    HornerWait  = 4'd6,
+    HornerOut   = 4'd7,
+    HornerSat   = 4'd8
   } horner_state_e;
 
-  // horner keeps pace with the tap sums only when a sum takes 4 cycles or more
-  if (Taps % Lanes != 0 || Group < 4 || Order < 1) begin : g_shape_check
+  // horner keeps pace with the tap sums only when a sum takes 6 cycles or more
+  if (Taps % Lanes != 0 || Group < 6 || Order < 1) begin : g_shape_check
     $error("farrow shape %0d taps, order %0d, %0d lanes is not supported", Taps, Order, Lanes);
   end
   if ((Order + 1) * Group > MacBudget) begin : g_budget_check
@@ -202,6 +206,7 @@ module enm_fe_resamp_farrow
   // horner in the fraction
   horner_state_e horner_state;
   logic [OrderW-1:0] horner_m;
+  logic horner_last_q;
   logic [FracW-1:0] horner_mu;
 
   assign w_take = w_valid && ((horner_state == HornerIdle) || (horner_state == HornerWait));
@@ -211,69 +216,104 @@ module enm_fe_resamp_farrow
       horner_state <= HornerIdle;
       done <= 1'b0;
     end else begin
-      done <= horner_state == HornerOut;
+      done <= horner_state == HornerSat;
       unique case (horner_state)
         HornerIdle: begin
           if (w_valid) begin
-            horner_state <= HornerMul;
+            horner_state <= HornerSum;
           end
         end
-        HornerMul: horner_state <= HornerAdd;
-        HornerAdd: horner_state <= HornerWait;
+        HornerSum:  horner_state <= horner_last_q ? HornerOut : HornerMul;
+        HornerMul:  horner_state <= HornerPart;
+        HornerPart: horner_state <= HornerRound;
+        HornerRound: horner_state <= HornerAdd;
+        HornerAdd:  horner_state <= HornerWait;
         HornerWait: begin
           if (w_valid) begin
-            horner_state <= (horner_m == '0) ? HornerOut : HornerMul;
+            horner_state <= HornerSum;
           end
         end
-        HornerOut: horner_state <= HornerIdle;
-        default:   horner_state <= HornerIdle;
+        HornerOut:  horner_state <= HornerSat;
+        HornerSat:  horner_state <= HornerIdle;
+        default:    horner_state <= HornerIdle;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
     if (horner_state == HornerIdle) begin
-      horner_m  <= OrderW'(Order - 1);
-      horner_mu <= issue_mu;
+      horner_m      <= OrderW'(Order - 1);
+      horner_last_q <= 1'b0;
+      horner_mu     <= issue_mu;
     end else if ((horner_state == HornerWait) && w_valid) begin
-      horner_m <= horner_m - 1'b1;
+      if (horner_m == '0) begin
+        horner_last_q <= 1'b1;
+      end else begin
+        horner_m <= horner_m - 1'b1;
+      end
     end
   end
 
+  // y * mu in four 16 x 8 parts, (y * mu + 2^15) >>> 16 = high + (low[31:16] + low[15])
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned HighPartW = HighW + ByteW + 1;
+  localparam int unsigned LowPartW = LowW + ByteW;
+
   for (genvar r = 0; r < Rails; r++) begin : g_horner
+    logic signed [YW-1:0] taken_q;
     logic signed [YW-1:0] y_q;
+    logic [LowPartW-1:0] low_lo_q;
+    logic [LowPartW-1:0] low_hi_q;
+    logic signed [HighPartW-1:0] high_lo_q;
+    logic signed [HighPartW-1:0] high_hi_q;
     logic [2*LowW-1:0] low_q;
     logic signed [YW:0] high_q;
+    logic [LowW:0] low_round_q;
     logic signed [YW-1:0] carry_q;
-    logic signed [YW-1:0] rounded;
+    logic signed [YW-1:0] rounded_q;
 
     always_ff @(posedge clk) begin
       if (w_take) begin
-        if (horner_state == HornerIdle) begin
-          y_q <= YW'(w_q[r]);
-        end else begin
-          y_q <= YW'(w_q[r]) + carry_q;
-        end
+        taken_q <= YW'(w_q[r]);
       end
     end
 
-    // y * mu split at bit 16, so (y * mu + 2^15) >>> 16 = high + low[31:16] + low[15]
+    // the carry is zero until the first product, so the sum needs no select
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush || (horner_state == HornerOut)) begin
+        carry_q <= '0;
+      end else if (horner_state == HornerAdd) begin
+        carry_q <= YW'(high_q + (YW + 1)'($signed({1'b0, low_round_q})));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      y_q <= taken_q + carry_q;
+    end
+
     always_ff @(posedge clk) begin
       if (horner_state == HornerMul) begin
-        low_q  <= y_q[LowW-1:0] * horner_mu;
-        high_q <= $signed(y_q[YW-1:LowW]) * $signed({1'b0, horner_mu});
+        low_lo_q  <= y_q[LowW-1:0] * horner_mu[ByteW-1:0];
+        low_hi_q  <= y_q[LowW-1:0] * horner_mu[FracW-1:ByteW];
+        high_lo_q <= $signed(y_q[YW-1:LowW]) * $signed({1'b0, horner_mu[ByteW-1:0]});
+        high_hi_q <= $signed(y_q[YW-1:LowW]) * $signed({1'b0, horner_mu[FracW-1:ByteW]});
       end
-      if (horner_state == HornerAdd) begin
-        carry_q <= YW'(high_q + (YW + 1)'($signed({1'b0, low_q[2*LowW-1:LowW]})) +
-                       (YW + 1)'($signed({1'b0, low_q[LowW-1]})));
+      if (horner_state == HornerPart) begin
+        low_q  <= ((2 * LowW)'(low_hi_q) << ByteW) + (2 * LowW)'(low_lo_q);
+        high_q <= ((YW + 1)'(high_hi_q) <<< ByteW) + (YW + 1)'(high_lo_q);
+      end
+      if (horner_state == HornerRound) begin
+        low_round_q <= (LowW + 1)'(low_q[2*LowW-1:LowW]) + (LowW + 1)'(low_q[LowW-1]);
       end
     end
 
-    assign rounded = (y_q + YW'(2 ** (OutShift - 1))) >>> OutShift;
-
+    // round, then saturate a cycle later
     always_ff @(posedge clk) begin
       if (horner_state == HornerOut) begin
-        result[r*IqW+:IqW] <= saturate(rounded);
+        rounded_q <= (y_q + YW'(2 ** (OutShift - 1))) >>> OutShift;
+      end
+      if (horner_state == HornerSat) begin
+        result[r*IqW+:IqW] <= saturate(rounded_q);
       end
     end
   end

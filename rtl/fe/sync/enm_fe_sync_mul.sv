@@ -33,18 +33,32 @@ module enm_fe_sync_mul
   logic [ChunkW-1:0] a_chunk;
   logic [ChunkW-1:0] b_chunk;
 
-  // pipeline: operands, partial product, accumulate, sign
+  // pipeline: operands, two half products, partial product, placed, accumulate, sign
+  localparam int unsigned HalfW = ChunkW / 2;
+  localparam int unsigned HalfProdW = ChunkW + HalfW;
+
   logic [ChunkW-1:0] op_a_q;
   logic [ChunkW-1:0] op_b_q;
   logic op_valid_q;
   logic op_last_q;
   logic [1:0] op_shift_q;
 
+  logic [HalfProdW-1:0] half_lo_q;
+  logic [HalfProdW-1:0] half_hi_q;
+  logic half_valid_q;
+  logic half_last_q;
+  logic [1:0] half_shift_q;
+
   logic [PartialW-1:0] partial_q;
   logic partial_valid_q;
   logic partial_last_q;
   logic [1:0] partial_shift_q;
-  logic [MulProdW-1:0] partial_placed;
+
+  logic [MulProdW-1:0] placed_q;
+  logic placed_valid_q;
+  logic placed_last_q;
+
+  logic [MulProdW-1:0] sum_q;
   logic finish_q;
 
   assign a_negative = a_signed && a[MulAW-1];
@@ -93,13 +107,17 @@ module enm_fe_sync_mul
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       op_valid_q      <= 1'b0;
+      half_valid_q    <= 1'b0;
       partial_valid_q <= 1'b0;
+      placed_valid_q  <= 1'b0;
       finish_q        <= 1'b0;
       done            <= 1'b0;
     end else begin
       op_valid_q      <= issue_run;
-      partial_valid_q <= op_valid_q;
-      finish_q        <= partial_valid_q && partial_last_q;
+      half_valid_q    <= op_valid_q;
+      partial_valid_q <= half_valid_q;
+      placed_valid_q  <= partial_valid_q;
+      finish_q        <= placed_valid_q && placed_last_q;
       done            <= finish_q;
     end
   end
@@ -109,21 +127,29 @@ module enm_fe_sync_mul
     op_b_q          <= b_chunk;
     op_last_q       <= issue_last;
     op_shift_q      <= a_index + {1'b0, b_index};
-    partial_q       <= op_a_q * op_b_q;
-    partial_last_q  <= op_last_q;
-    partial_shift_q <= op_shift_q;
+    half_lo_q       <= op_a_q * op_b_q[HalfW-1:0];
+    half_hi_q       <= op_a_q * op_b_q[ChunkW-1:HalfW];
+    half_last_q     <= op_last_q;
+    half_shift_q    <= op_shift_q;
+    partial_q       <= (PartialW'(half_hi_q) << HalfW) + PartialW'(half_lo_q);
+    partial_last_q  <= half_last_q;
+    partial_shift_q <= half_shift_q;
+    placed_q        <= {(MulProdW - PartialW)'(0), partial_q} << (ChunkW * partial_shift_q);
+    placed_last_q   <= partial_last_q;
   end
 
   // accumulate modulo 2^60, then apply the sign
-  assign partial_placed = {(MulProdW - PartialW)'(0), partial_q} << (ChunkW * partial_shift_q);
-
   always_ff @(posedge clk) begin
     if (start) begin
-      product <= '0;
-    end else if (partial_valid_q) begin
-      product <= product + partial_placed;
-    end else if (finish_q && negate_q) begin
-      product <= -product;
+      sum_q <= '0;
+    end else if (placed_valid_q) begin
+      sum_q <= sum_q + placed_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish_q) begin
+      product <= negate_q ? -sum_q : sum_q;
     end
   end
 
