@@ -291,6 +291,20 @@ value of the candidate taken plus the node's :math:`\Delta`. The competitor
 branch changes :math:`u_{t-6}`, so nodes of steps 0 to 5, whose competitors
 start from a state other than 0, are never offered.
 
+The new path usually meets the route of path :math:`j` again below :math:`t`
+and follows it from there. Its nodes below that step were offered by path
+:math:`j` as well, and they are offered again with the new path's larger
+cumulative value. A path taken from such an offer keeps the competitor branch
+into :math:`(t, n)`, so it differs from the path taken from the same node of
+path :math:`j`, and two paths of a decode can start at the same node. The
+cumulative value of a path is the sum of the :math:`\Delta` at its competitor
+branches, which equals its metric less that of path 1 while no
+:math:`\Delta` on it is clipped at 63. When the four least metrics of
+terminated paths lie within 63 of the least, the four paths are therefore
+those four, in order of metric, with equal metrics in either order. Offering
+only the nodes above the meeting step would lose the paths that carry
+competitor branches on both sides of it.
+
 The candidate list holds at most three entries, ordered by cumulative value and,
 among equal values, by the order in which they were offered. Nodes are offered
 in the order traced, which is descending step within a path. An offered

@@ -183,18 +183,19 @@ _CODEWORD_BITS = np.array([[(w >> j) & 1 for j in range(3)] for w in range(8)], 
 def forward(llr):
     """Decisions and metric differences, indexed by step, frame and state."""
     frames = llr.shape[0]
+    steps = llr.shape[1] // 3
     metric = np.full((frames, NUM_STATES), FAR, dtype=np.float32)
     metric[:, 0] = 0.0
-    decision = np.zeros((NUM_STEPS, frames, NUM_STATES), dtype=np.uint8)
-    diff = np.zeros((NUM_STEPS, frames, NUM_STATES), dtype=np.float32)
-    llr = llr.reshape(frames, NUM_STEPS, 3).transpose(1, 0, 2).astype(np.float32)
+    decision = np.zeros((steps, frames, NUM_STATES), dtype=np.uint8)
+    diff = np.zeros((steps, frames, NUM_STATES), dtype=np.float32)
+    llr = llr.reshape(frames, steps, 3).transpose(1, 0, 2).astype(np.float32)
     positive = np.maximum(llr, 0.0)
     negative = np.maximum(-llr, 0.0)
     words = _CODEWORD_BITS.astype(np.float32)
     cost = positive @ words.T + negative @ (1 - words).T
     branch0 = cost[:, :, _CODEWORD[:, 0]]
     branch1 = cost[:, :, _CODEWORD[:, 1]]
-    for t in range(NUM_STEPS):
+    for t in range(steps):
         m0 = metric[:, _PRED[:, 0]] + branch0[t]
         m1 = metric[:, _PRED[:, 1]] + branch1[t]
         d = m1 < m0
@@ -206,37 +207,45 @@ def forward(llr):
 
 def _trace(decision, start_step, start_state, bits):
     """Traces every frame from (start_step, start_state) to step 0 into bits."""
-    frames = decision.shape[1]
+    steps, frames = decision.shape[:2]
     rows = np.arange(frames)
     state = np.zeros(frames, dtype=np.int64)
-    states = np.zeros((NUM_STEPS, frames), dtype=np.int64)
-    for t in range(NUM_STEPS - 1, -1, -1):
+    states = np.zeros((steps, frames), dtype=np.int64)
+    for t in range(steps - 1, -1, -1):
         state = np.where(start_step == t, start_state, state)
         states[t] = state
         state = ((state << 1) & 63) | decision[t, rows, state]
-    own = np.arange(NUM_STEPS)[None, :] <= start_step[:, None]
+    own = np.arange(steps)[None, :] <= start_step[:, None]
     bits[own] = (states.T >> 5)[own]
     return states.T
 
 
-def list_decode(llr):
-    """CRC-aided serial list Viterbi with L = 4 in floating point."""
+def list_paths(llr):
+    """The four paths of the serial list Viterbi rule, in the order taken.
+
+    Returns the path bits (path, frame, step), the cumulative value of each
+    path and whether the path exists. A later path also offers the nodes below
+    the step where it meets its parent's route, because taking one of them
+    keeps its own competitor branches above and gives a different path.
+    """
     frames = llr.shape[0]
+    steps = llr.shape[1] // 3
     rows = np.arange(frames)
     decision, diff = forward(llr)
-    steps = np.arange(NUM_STEPS)
+    step_index = np.arange(steps)
 
     list_value = np.full((frames, LIST_ENTRIES), np.inf)
     list_step = np.zeros((frames, LIST_ENTRIES), dtype=np.int64)
     list_state = np.zeros((frames, LIST_ENTRIES), dtype=np.int64)
     list_path = np.zeros((frames, LIST_ENTRIES), dtype=np.int64)
 
-    paths = np.zeros((LIST_SIZE, frames, NUM_STEPS), dtype=np.uint8)
-    passed = np.zeros((LIST_SIZE, frames), dtype=bool)
+    paths = np.zeros((LIST_SIZE, frames, steps), dtype=np.uint8)
+    values = np.zeros((LIST_SIZE, frames))
+    exists = np.zeros((LIST_SIZE, frames), dtype=bool)
 
     for k in range(LIST_SIZE):
         if k == 0:
-            start_step = np.full(frames, NUM_STEPS - 1)
+            start_step = np.full(frames, steps - 1)
             start_state = np.zeros(frames, dtype=np.int64)
             base = np.zeros(frames)
             valid = np.ones(frames, dtype=bool)
@@ -255,23 +264,33 @@ def list_decode(llr):
             list_path = np.concatenate([list_path[:, 1:], np.zeros((frames, 1), dtype=np.int64)], axis=1)
 
         states = _trace(decision, start_step, start_state, paths[k])
-        passed[k] = valid & crc_pass(paths[k])
+        values[k] = base
+        exists[k] = valid
 
         if k < LIST_SIZE - 1:
             # offers in descending step order after the entries already held
-            offered = (steps[None, :] >= FIRST_OFFERED_STEP) & (steps[None, :] <= start_step[:, None])
-            value = base[:, None] + diff[steps[None, :], rows[:, None], states]
+            offered = (step_index[None, :] >= FIRST_OFFERED_STEP) & (step_index[None, :] <= start_step[:, None])
+            value = base[:, None] + diff[step_index[None, :], rows[:, None], states]
             value = np.where(offered, value, np.inf)[:, ::-1]
             all_value = np.concatenate([list_value, value], axis=1)
-            all_step = np.concatenate([list_step, np.broadcast_to(steps[::-1], (frames, NUM_STEPS))], axis=1)
+            all_step = np.concatenate([list_step, np.broadcast_to(step_index[::-1], (frames, steps))], axis=1)
             all_state = np.concatenate([list_state, states[:, ::-1]], axis=1)
-            all_path = np.concatenate([list_path, np.full((frames, NUM_STEPS), k)], axis=1)
+            all_path = np.concatenate([list_path, np.full((frames, steps), k)], axis=1)
             order = np.argsort(all_value, axis=1, kind="stable")[:, :LIST_ENTRIES]
             list_value = np.take_along_axis(all_value, order, axis=1)
             list_step = np.take_along_axis(all_step, order, axis=1)
             list_state = np.take_along_axis(all_state, order, axis=1)
             list_path = np.take_along_axis(all_path, order, axis=1)
 
+    return paths, values, exists
+
+
+def list_decode(llr):
+    """CRC-aided serial list Viterbi with L = 4 in floating point."""
+    frames = llr.shape[0]
+    rows = np.arange(frames)
+    paths, _, exists = list_paths(llr)
+    passed = np.stack([exists[k] & crc_pass(paths[k]) for k in range(LIST_SIZE)])
     any_pass = passed.any(axis=0)
     rank = np.where(any_pass, passed.argmax(axis=0) + 1, 0)
     chosen = paths[np.maximum(rank - 1, 0), rows]

@@ -62,7 +62,9 @@ class ReferenceDecoder:
         byte_ptr = ctypes.POINTER(ctypes.c_int8)
         ubyte_ptr = ctypes.POINTER(ctypes.c_uint8)
         word_ptr = ctypes.POINTER(ctypes.c_uint32)
+        int_ptr = ctypes.POINTER(ctypes.c_int)
         lib.enm_decode.argtypes = [byte_ptr, ctypes.c_uint, ctypes.POINTER(DecodeResult)]
+        lib.enm_list_paths.argtypes = [byte_ptr, ctypes.c_uint, ctypes.c_int, ubyte_ptr, int_ptr, int_ptr, int_ptr]
         lib.enm_crc24.argtypes = [ubyte_ptr, ctypes.c_int]
         lib.enm_crc24.restype = ctypes.c_uint32
         lib.enm_frame_bits.argtypes = [word_ptr, ubyte_ptr]
@@ -96,6 +98,33 @@ class ReferenceDecoder:
             "parent": list(result.parent[:paths]),
             "value": list(result.value[:paths]),
             "words": np.array([list(w) for w in result.words[:paths]], dtype=np.uint32),
+        }
+
+    def list_paths(self, llr, mask):
+        """Every path of a frame of any length up to the full one, without the CRC."""
+        llr = np.ascontiguousarray(llr, dtype=np.int8)
+        steps = len(llr) // 3
+        assert llr.shape == (3 * steps,)
+        bits = np.zeros((LIST_SIZE, steps), dtype=np.uint8)
+        value = np.zeros(LIST_SIZE, dtype=np.intc)
+        div_step = np.zeros(LIST_SIZE, dtype=np.intc)
+        div_state = np.zeros(LIST_SIZE, dtype=np.intc)
+        paths = self.lib.enm_list_paths(
+            self._ptr(llr, ctypes.c_int8),
+            mask,
+            steps,
+            self._ptr(bits, ctypes.c_uint8),
+            self._ptr(value, ctypes.c_int),
+            self._ptr(div_step, ctypes.c_int),
+            self._ptr(div_state, ctypes.c_int),
+        )
+        if paths < 0:
+            raise ValueError(f"no list decode of {steps} steps")
+        return {
+            "bits": bits[:paths],
+            "value": value[:paths].tolist(),
+            "div_step": div_step[:paths].tolist(),
+            "div_state": div_state[:paths].tolist(),
         }
 
     def crc24(self, bits):

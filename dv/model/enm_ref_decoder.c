@@ -144,7 +144,7 @@ typedef struct {
     uint8_t diff[ENM_NUM_STEPS][ENM_NUM_STATES];
 } trellis;
 
-static void forward(const int8_t llr[ENM_NUM_POSITIONS], unsigned mask, trellis *tr)
+static void forward(const int8_t *llr, unsigned mask, int steps, trellis *tr)
 {
     int metric[ENM_NUM_STATES];
     int next[ENM_NUM_STATES];
@@ -162,7 +162,7 @@ static void forward(const int8_t llr[ENM_NUM_POSITIONS], unsigned mask, trellis 
     for (int n = 1; n < ENM_NUM_STATES; n++)
         metric[n] = PM_INIT_OTHER;
 
-    for (int t = 0; t < ENM_NUM_STEPS; t++) {
+    for (int t = 0; t < steps; t++) {
         int l[3];
         for (int j = 0; j < 3; j++) {
             int position = 3 * t + j;
@@ -213,6 +213,14 @@ typedef struct {
     int count;
 } candidate_list;
 
+typedef struct {
+    trellis tr;
+    int steps;
+    candidate_list list;
+    uint8_t bits[ENM_LIST_SIZE][ENM_NUM_STEPS];
+    candidate taken[ENM_LIST_SIZE];
+} list_decoder;
+
 static void offer(candidate_list *list, candidate c)
 {
     int at = 0;
@@ -238,8 +246,10 @@ static candidate take(candidate_list *list)
 }
 
 /*
- * Traces path `path` from node (step, state) down to step 0, writing its bits
- * and offering its nodes of step 6 and above with `base` added.
+ * Nodes below the step where a later path meets its parent's route are
+ * offered as well. The parent offered the same nodes, but taking one from the
+ * later path keeps the later path's own competitor branches above it, so it
+ * is a different path and may be one of the four best.
  */
 static void trace(const trellis *tr, uint8_t *bits, int step, int state, int path, int base,
                   int offering, candidate_list *list)
@@ -254,6 +264,40 @@ static void trace(const trellis *tr, uint8_t *bits, int step, int state, int pat
     }
 }
 
+/* path k from the first list entry, or path 1; 0 when the list is empty */
+static int next_path(list_decoder *dec, int k)
+{
+    const trellis *tr = &dec->tr;
+    int offering = k < ENM_LIST_SIZE - 1;
+
+    if (k == 0) {
+        candidate top = {0, -1, dec->steps, 0};
+        dec->taken[0] = top;
+        trace(tr, dec->bits[0], dec->steps - 1, 0, 0, 0, offering, &dec->list);
+        return 1;
+    }
+    if (dec->list.count == 0)
+        return 0;
+
+    candidate c = take(&dec->list);
+    int survivor = ((c.state << 1) & (ENM_NUM_STATES - 1)) | tr->decision[c.step][c.state];
+    dec->taken[k] = c;
+    memcpy(dec->bits[k], dec->bits[c.path], (size_t)dec->steps);
+    trace(tr, dec->bits[k], c.step - 1, survivor ^ 1, k, c.value, offering, &dec->list);
+    return 1;
+}
+
+static list_decoder *start_decoder(const int8_t *llr, unsigned mask, int steps)
+{
+    list_decoder *dec = (list_decoder *)malloc(sizeof *dec);
+    if (dec == NULL)
+        return NULL;
+    dec->steps = steps;
+    dec->list.count = 0;
+    forward(llr, mask, steps, &dec->tr);
+    return dec;
+}
+
 static void candidate_words(const uint8_t *bits, uint32_t words[ENM_CAND_WORDS])
 {
     memset(words, 0, ENM_CAND_WORDS * sizeof words[0]);
@@ -263,42 +307,28 @@ static void candidate_words(const uint8_t *bits, uint32_t words[ENM_CAND_WORDS])
 
 int enm_decode(const int8_t llr[ENM_NUM_POSITIONS], unsigned mask, enm_decode_result *result)
 {
-    trellis *tr = (trellis *)malloc(sizeof *tr);
-    uint8_t bits[ENM_LIST_SIZE][ENM_NUM_STEPS];
-    candidate_list list;
-
-    list.count = 0;
-
     memset(result, 0, sizeof *result);
     for (int k = 0; k < ENM_LIST_SIZE; k++) {
         result->div_step[k] = -1;
         result->div_state[k] = -1;
         result->parent[k] = -1;
     }
-    if (tr == NULL)
-        return -1;
-    forward(llr, mask, tr);
 
-    for (int k = 0; k < ENM_LIST_SIZE; k++) {
-        int offering = k < ENM_LIST_SIZE - 1;
-        if (k == 0) {
-            trace(tr, bits[0], ENM_NUM_STEPS - 1, 0, 0, 0, offering, &list);
-        } else {
-            if (list.count == 0)
-                break;
-            candidate c = take(&list);
-            int survivor = ((c.state << 1) & (ENM_NUM_STATES - 1)) | tr->decision[c.step][c.state];
-            memcpy(bits[k], bits[c.path], ENM_NUM_STEPS);
-            trace(tr, bits[k], c.step - 1, survivor ^ 1, k, c.value, offering, &list);
-            result->div_step[k] = c.step;
-            result->div_state[k] = c.state;
-            result->parent[k] = c.path + 1;
-            result->value[k] = c.value;
+    list_decoder *dec = start_decoder(llr, mask, ENM_NUM_STEPS);
+    if (dec == NULL)
+        return -1;
+
+    for (int k = 0; k < ENM_LIST_SIZE && next_path(dec, k); k++) {
+        if (k > 0) {
+            result->div_step[k] = dec->taken[k].step;
+            result->div_state[k] = dec->taken[k].state;
+            result->parent[k] = dec->taken[k].path + 1;
+            result->value[k] = dec->taken[k].value;
         }
 
         result->paths = k + 1;
-        candidate_words(bits[k], result->words[k]);
-        result->crc_ok[k] = enm_crc24(bits[k], ENM_INFO_BITS) == 0;
+        candidate_words(dec->bits[k], result->words[k]);
+        result->crc_ok[k] = enm_crc24(dec->bits[k], ENM_INFO_BITS) == 0;
         if (result->crc_ok[k]) {
             result->pass = 1;
             result->rank = k + 1;
@@ -307,6 +337,29 @@ int enm_decode(const int8_t llr[ENM_NUM_POSITIONS], unsigned mask, enm_decode_re
         }
     }
 
-    free(tr);
+    free(dec);
     return result->pass;
+}
+
+int enm_list_paths(const int8_t *llr, unsigned mask, int steps, uint8_t *bits, int *value,
+                   int *div_step, int *div_state)
+{
+    if (steps <= FIRST_OFFERED_STEP || steps > ENM_NUM_STEPS)
+        return -1;
+
+    list_decoder *dec = start_decoder(llr, mask, steps);
+    if (dec == NULL)
+        return -1;
+
+    int paths = 0;
+    while (paths < ENM_LIST_SIZE && next_path(dec, paths)) {
+        memcpy(bits + (size_t)paths * (size_t)steps, dec->bits[paths], (size_t)steps);
+        value[paths] = dec->taken[paths].value;
+        div_step[paths] = paths > 0 ? dec->taken[paths].step : -1;
+        div_state[paths] = paths > 0 ? dec->taken[paths].state : -1;
+        paths++;
+    }
+
+    free(dec);
+    return paths;
 }

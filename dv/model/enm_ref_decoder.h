@@ -54,6 +54,10 @@ void enm_combine_increment(int8_t soft[ENM_NUM_POSITIONS], int inc, const int8_t
 /* decoder */
 int enm_decode(const int8_t llr[ENM_NUM_POSITIONS], unsigned mask, enm_decode_result *result);
 
+/* every path of a frame of `steps` steps, without the crc, bits as [paths][steps] */
+int enm_list_paths(const int8_t *llr, unsigned mask, int steps, uint8_t *bits, int *value,
+                   int *div_step, int *div_state);
+
 #ifdef __cplusplus
 }
 #endif

@@ -312,6 +312,146 @@ def test_float_decoder_agrees_on_saved_cases():
         assert np.array_equal(fm.payload_words(bits)[0], case["sent"])
 
 
+# list decoding against an exhaustive k-best search on short terminated frames
+
+
+def encode_short(u):
+    padded = np.concatenate([np.zeros(6, dtype=np.int64), u])
+    code = np.zeros((len(u), 3), dtype=np.int64)
+    for t in range(len(u)):
+        window = padded[t : t + 7][::-1]
+        for j, g in enumerate(GENERATORS):
+            code[t, j] = sum(window[i] for i in range(7) if (g >> (6 - i)) & 1) % 2
+    return code.reshape(-1)
+
+
+def path_metrics(llr, mask):
+    """Metric of every terminated path, indexed by its free input bits."""
+    steps = len(llr) // 3
+    inc = tables()[np.arange(3 * steps) % 24]
+    l = np.where((mask >> inc) & 1, llr.astype(np.int64), 0).reshape(steps, 3)
+    free = steps - 6
+    count = 1 << free
+    padded = np.zeros((count, steps + 6), dtype=np.int64)
+    padded[:, 6 : 6 + free] = (np.arange(count)[:, None] >> np.arange(free)) & 1
+    metric = np.zeros(count, dtype=np.int64)
+    for t in range(steps):
+        window = padded[:, t : t + 7][:, ::-1]
+        for j, g in enumerate(GENERATORS):
+            taps = [i for i in range(7) if (g >> (6 - i)) & 1]
+            bit = window[:, taps].sum(axis=1) % 2
+            metric += (bit != int(l[t, j] < 0)) * abs(int(l[t, j]))
+    return metric
+
+
+def path_index(bits):
+    free = len(bits) - 6
+    assert not bits[free:].any(), "path does not end in state 0"
+    return int((bits[:free].astype(np.int64) << np.arange(free)).sum())
+
+
+def noisy_short_frame(rng, steps, amplitude, noise):
+    u = np.zeros(steps, dtype=np.int64)
+    u[: steps - 6] = rng.integers(0, 2, size=steps - 6)
+    llr = (1 - 2 * encode_short(u)) * amplitude + rng.integers(-noise, noise + 1, size=3 * steps)
+    return np.clip(llr, -31, 31).astype(np.int8)
+
+
+def two_event_frame(rng, steps, lower, upper):
+    """Strong frame with two weak single-input error events.
+
+    The four best paths are the sent one, the upper event, the lower event and
+    both events, and the last is taken from the path of the upper event at a
+    node below the step where that path meets the best one again.
+    """
+    u = np.zeros(steps, dtype=np.int64)
+    u[: steps - 6] = rng.integers(0, 2, size=steps - 6)
+    magnitude = np.full(3 * steps, 20)
+    for start, weak in ((upper, 1), (lower, 1)):
+        impulse = np.zeros(steps, dtype=np.int64)
+        impulse[start] = 1
+        magnitude[encode_short(impulse) == 1] = weak
+    impulse = np.zeros(steps, dtype=np.int64)
+    impulse[lower] = 1
+    magnitude[np.flatnonzero(encode_short(impulse))[0]] = 2
+    return ((1 - 2 * encode_short(u)) * magnitude).astype(np.int8)
+
+
+def short_frames():
+    rng = np.random.default_rng(31)
+    frames = []
+    for steps, lower, upper in ((16, 0, 7), (18, 1, 8), (20, 2, 10), (22, 4, 12)):
+        for _ in range(3):
+            llr = two_event_frame(rng, steps, lower, upper)
+            frames.append((f"two events in {steps} steps", llr, 31, path_metrics(llr, 31)))
+    for i in range(240):
+        steps = 12 + i % 9
+        mask = [1, 3, 7, 15, 31][i % 5]
+        amplitude, noise = [(2, 5), (1, 4), (3, 8)][i % 3]
+        llr = noisy_short_frame(rng, steps, amplitude, noise)
+        frames.append((f"noisy frame {i} of {steps} steps", llr, mask, path_metrics(llr, mask)))
+    return frames
+
+
+SHORT_FRAMES = short_frames()
+LIST_DIFF_MAX = 63
+
+
+def check_four_best(name, metric, paths, values):
+    best = np.sort(metric)[: fm.LIST_SIZE]
+    assert best[-1] - best[0] < LIST_DIFF_MAX, f"{name}: the four best exceed the difference limit"
+    indices = [path_index(bits) for bits in paths]
+    assert len(set(indices)) == len(indices), f"{name}: paths repeat"
+    found = metric[indices]
+    assert found.tolist() == best.tolist(), f"{name}: metrics {found.tolist()}, four best {best.tolist()}"
+    assert [v - values[0] for v in values] == (found - found[0]).tolist(), f"{name}: values {values}"
+
+
+def shared_nodes(div_step, div_state):
+    nodes = list(zip(div_step[1:], div_state[1:]))
+    return len(nodes) - len(set(nodes))
+
+
+def test_fixed_point_list_is_the_four_best_paths(ref):
+    for name, llr, mask, metric in SHORT_FRAMES:
+        result = ref.list_paths(llr, mask)
+        assert len(result["bits"]) == fm.LIST_SIZE, name
+        check_four_best(name, metric, result["bits"], result["value"])
+        if name.startswith("two events"):
+            assert shared_nodes(result["div_step"], result["div_state"]) == 1, name
+
+
+def test_floating_point_list_is_the_four_best_paths():
+    for name, llr, mask, metric in SHORT_FRAMES:
+        steps = len(llr) // 3
+        inc = tables()[np.arange(3 * steps) % 24]
+        received = np.where((mask >> inc) & 1, llr, 0).astype(float)
+        paths, values, exists = fm.list_paths(received[None, :])
+        assert exists[:, 0].all(), name
+        check_four_best(name, metric, paths[:, 0], values[:, 0].tolist())
+
+
+def test_full_frames_give_distinct_paths(ref):
+    rng = np.random.default_rng(41)
+    shared = 0
+    for i in range(120):
+        mask = [1, 3, 7][i % 3]
+        increments = [k for k in range(5) if (mask >> k) & 1]
+        payload = rng.integers(0, 2, size=(1, fm.PAYLOAD_BITS), dtype=np.uint8)
+        code = fm.encode(fm.frame_bits(payload))
+        sigma = fm.noise_sigma([3.25, 2.75, 2.0][i % 3], fm.rate(increments))
+        soft = np.zeros((1, fm.NUM_POSITIONS), dtype=np.int8)
+        for k in increments:
+            order = fm.TX_ORDER[k]
+            received, _, erase = fm.channel(rng, code[:, order], sigma)
+            ber.combine_block(soft, order, ber.scale_block(ber.quantize(received), erase, ber.header_scale(sigma)))
+        result = ref.list_paths(soft[0], mask)
+        words = {bits.tobytes() for bits in result["bits"]}
+        assert len(words) == len(result["bits"]) == fm.LIST_SIZE
+        assert result["value"] == sorted(result["value"])
+        shared += shared_nodes(result["div_step"], result["div_state"])
+    assert shared > 0
+
 
 # code properties, recomputed apart from the design script
 
