@@ -64,6 +64,9 @@ Checks
    * - outcome
      - Pass or fail and the passing rank equal the model's. No candidate
        follows a pass, and no more than four are presented.
+   * - distinct candidates
+     - No candidate of a decode has the 33 words of an earlier candidate of
+       the same decode.
    * - presentation
      - ``word_index`` counts 0 to 32, ``word_last`` is high on word 32 only,
        ``rank`` carries the list rank minus one and ``final_cand`` is high on
@@ -115,7 +118,9 @@ last step of a window, in window 0 and in the top 32 steps, and prints the
 counts at the end. It counts as well the later candidates of the model whose
 divergence node, a step and the state of the path at that step, equals that
 of an earlier candidate of the same decode. Such a pair arises when a path
-merges back onto its parent's route and offers the parent's nodes again.
+meets its parent's route again and offers the nodes below, which the parent
+offered too. The two candidates differ above the node, so they are different
+paths and the distinctness check holds them like any other pair.
 
 Decode budget
 -------------
@@ -236,6 +241,12 @@ with ``TEST FAILED`` and an error.
        final verdict. One seed without refused reads, one with verdicts in
        the cycle after the last word.
      - 80
+   * - ``dec_shared_node``
+     - rate 2/3 at 2.25 dB, where about one decode in seven presents a
+       candidate on an earlier candidate's divergence node. The test finds
+       these candidates from the presented words and the trace starts, counts
+       them and those that pass, and fails with fewer than four.
+     - 80
    * - ``dec_saved``
      - the saved cases at ranks 2, 3 and 4 and all-fail, and three cases in
        which a wrong tie rule of the candidate list changes the result
@@ -352,6 +363,43 @@ builds the same testbench once and runs every line of the list as plusargs:
 The file list also takes the bound checkers of both units, so their assertions
 run in every test.
 
+Model against an exhaustive search
+----------------------------------
+
+The list rule of both models is checked by ``make test-models`` against an
+independent search in the test itself. For a short terminated frame of 12 to
+22 steps, the search encodes every input sequence with six zero tail bits,
+takes its path metric with the branch metric of the decoder arithmetic over
+the received mask, and sorts the paths. The four paths that the bit-exact
+model (``enm_list_paths``, the decoder's list without the CRC) and the
+floating-point model (``list_paths``) trace for the frame must be different
+terminated paths with the four least metrics, in order, and each path's
+cumulative value must equal its metric less that of path 1. The check needs
+the four least metrics within 63 of the least, because larger metric
+differences are clipped, and a frame that breaks this fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames
+     - Stimulus
+     - Count
+   * - noisy
+     - random inputs, LLRs of magnitude 1 to 3 plus uniform integer noise,
+       every cumulative mask, 12 to 20 steps
+     - 240
+   * - two events
+     - a random frame at magnitude 20 with two single-input error events
+       weakened to magnitude 1, the lower one costing one more than the
+       upper. The four best paths are the sent one, each event alone and
+       both events, and the last starts on the node of the third.
+     - 12
+
+A second test decodes 120 noisy full-length frames at rates 4/5, 2/3 and 1/2
+with the bit-exact model and requires four different paths with cumulative
+values in ascending order, and at least one candidate on an earlier
+candidate's node.
+
 Limits
 ------
 
@@ -367,6 +415,9 @@ The testbench leaves these cases out or bounds them loosely:
 * In runs with random refusals the budget leaves the slack described above.
   A decoder that loses fewer cycles to refused reads than its word FIFO
   absorbs passes those runs and is caught only by the first-read runs.
+* The exhaustive search covers frames of at most 22 steps. At full length
+  the list rule rests on the RTL against the model, the distinctness check
+  and the full-length model test, not on a search for the four best paths.
 * Verilator starts every register at zero unless the testbench is built with
   ``--x-initial unique`` and run with ``+verilator+rand+reset+2``. The flow's
   simulation command always starts from a random register state drawn from
@@ -375,17 +426,17 @@ The testbench leaves these cases out or bounds them loosely:
 Results
 -------
 
-The simulator ran the whole list of 28 tests (``make test-decoder``), and all
-passed. The RTL matched the model on every one of 2,088 completed decodes (650
-failing and 429 passing at ranks 2 to 4) in candidate words, traces, outcomes
+The simulator ran the whole list of 29 tests (``make test-decoder``), and all
+passed. The RTL matched the model on every one of 2,168 completed decodes (703
+failing and 439 passing at ranks 2 to 4) in candidate words, traces, outcomes
 and ranks, and seven more decodes were cut by a reset. No step exceeded its
 budget. In every run without refused reads the forward pass took 4,225 cycles
 and the trace of path 1 4,037, and the least slack of a decode was 0 cycles.
 The first-read runs left 1 cycle, and the runs with random refusals 631 to
 4,675 cycles. The longest decode without refused reads took 21,190 cycles, for
-the all-zero frame with four full-length traces. About 95 traces of paths 2 to
-4 started on the first step of a window, 125 on the last step, 50 in window 0
-and 125 in the top 32 steps.
+the all-zero frame with four full-length traces. About 105 traces of paths 2
+to 4 started on the first step of a window, 135 on the last step, 50 in
+window 0 and 130 in the top 32 steps.
 
 The combined tests put 301,760 positions of repeated increments into the
 decoder, 228,738 of them unsaturated. In ``dec_overlap``, 72 of 80 jobs were
@@ -398,7 +449,19 @@ rerun in Verilator.
 
 In the noisy runs (``dec_noisy_*``), 105 of 2,106 later candidates (5.0%)
 started at an earlier candidate's divergence node. They fell in 105 of the 881
-decodes that traced a second path, never more than one in a decode.
+decodes that traced a second path, never more than one in a decode. Over the
+whole list 142 later candidates did so, and no candidate repeated an earlier
+one of its decode. In ``dec_shared_node``, 11 of 173 later candidates started
+on an earlier candidate's node and none of them passed. Verilator passed
+``dec_shared_node`` with 8 such candidates, one of which passed at rank 4, as
+well as ``dec_saved`` and the first ``dec_noisy_r45`` run.
+
+``make test-models`` passed its 40 tests, with both models equal to the
+exhaustive search on all 252 short frames. Copies of both models that offer
+only the nodes above the step where a later path meets its parent's route
+failed the search on the first two-event frame (a fourth path of metric 54
+where the fourth best has 31), and the bit-exact copy found no candidate on an
+earlier candidate's node in the full-length test.
 
 Each new check was seen to fail on a copy of the testbench. A soft-buffer port
 that answers one cycle later failed the first run without refused reads at
@@ -408,11 +471,15 @@ does so for three cycles after every random refusal passed the runs with
 random refusals, as the limits above describe. A job port that lets the
 decoder see a job one cycle late, and one that shows ``ready`` during a
 decode, both failed ``dec_overlap``. A soft buffer that clips LLRs to 23 failed
-every combined test.
+every combined test. On a copy of the design whose candidate list keeps its
+first entry when a path takes it, the distinctness check reported repeated
+candidates in a run of 20 rate-4/5 frames at 2.75 dB.
 
 Earlier, both simulators ran the list of 21 tests, and 4,000 noisy frames at
 eight other seeds and settings matched in Verilator. With random initial
 registers, Verilator also passed ``dec_reset`` and 30 frames of
 ``dec_noisy_r12`` on three seeds. On a loaded machine with three jobs, the
 list of 28 tests took 2.6 minutes in the simulator, about 8 minutes of
-simulation in all, of which the seven new tests take 1.5 minutes.
+simulation in all, of which the seven new tests take 1.5 minutes. With two
+jobs the list of 29 tests now takes 163 seconds of simulation in all, 8 of
+them for ``dec_shared_node``.

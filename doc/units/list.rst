@@ -88,7 +88,11 @@ arrive in every cycle without a stall.
    * - insert
      - the offer is inserted into the candidate list
 
-Nodes of path 4 are not offered, because no path follows it.
+Nodes of path 4 are not offered, because no path follows it. A later path
+offers every node it traces, also below the step where it meets its parent's
+route again. The parent offered those nodes as well, but a path taken from
+the later path's offer keeps the later path's competitor branch, so the two
+are different paths that start at the same node.
 
 Candidate list
 --------------

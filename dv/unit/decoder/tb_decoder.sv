@@ -20,6 +20,7 @@ module tb_decoder;
   localparam longint VerdictToReady = 1;
   localparam longint JobTimeout = 60000;
   localparam int LastWord = CandWords - 1;
+  localparam int SharedNodeMin = 4;
 
   // 96 MHz
   logic clk = 1'b0;
@@ -188,6 +189,8 @@ module tb_decoder;
   bit outcome_pass;
   int outcome_rank;
   cand_words_t words_seen;
+  cand_words_t presented[ListSize];
+  bit cand_shared[ListSize];
   bit cand_ok;
 
   // counts over the test
@@ -211,6 +214,8 @@ module tb_decoder;
   int repeated_starts = 0;
   logic [StepW-1:0] start_steps[ListSize];
   logic [StateW-1:0] start_states[ListSize];
+  int shared_presented = 0;
+  int shared_delivered = 0;
   int combined_positions = 0;
   int unsaturated_positions = 0;
 
@@ -232,6 +237,7 @@ module tb_decoder;
     traces_finished = 0;
     tracing = 1'b0;
     cands_done = 0;
+    cand_shared = '{default: 1'b0};
     word_next = 0;
     verdicts = 0;
     fails = 0;
@@ -249,6 +255,37 @@ module tb_decoder;
     for (int i = 0; i < StateW; i++)
     state[StateW-1-i] = step >= i ? model_bit(path, step - i) : 1'b0;
     return state;
+  endfunction
+
+  // state at a step of a presented candidate, whose tail bits are zero
+  function automatic logic [StateW-1:0] presented_state(int path, int step);
+    logic [StateW-1:0] state;
+    for (int i = 0; i < StateW; i++) begin
+      int bit_step = step - i;
+      state[StateW-1-i] = bit_step >= 0 && bit_step < InfoBits
+          ? presented[path][bit_step/WordW][bit_step%WordW] : 1'b0;
+    end
+    return state;
+  endfunction
+
+  // every candidate a different path, and the ones that start on an earlier candidate's node
+  function automatic void check_distinct();
+    int k = cands_done;
+    int step = int'(start_steps[k]) + 1;
+    logic [StateW-1:0] state;
+    presented[k] = words_seen;
+    for (int j = 0; j < k; j++) begin
+      if (presented[j] == words_seen)
+        tb_error($sformatf("%s: candidate %0d repeats candidate %0d", job_tag(), k + 1, j + 1));
+    end
+    state = presented_state(k, step);
+    for (int j = 1; j < k; j++) begin
+      if (int'(start_steps[j]) + 1 == step && presented_state(j, step) == state) begin
+        cand_shared[k] = 1'b1;
+        shared_presented++;
+        break;
+      end
+    end
   endfunction
 
   function automatic string job_tag();
@@ -539,6 +576,7 @@ module tb_decoder;
                        ));
               cand_ok = 1'b0;
             end
+            check_distinct();
             cands_done++;
             word_next = 0;
           end else begin
@@ -560,6 +598,7 @@ module tb_decoder;
                    expect_now.crc_ok[path]
                    ));
         if (!cand.crc_pass) fails++;
+        if (cand.crc_pass && path < ListSize && cand_shared[path]) shared_delivered++;
         if (cand.crc_pass || path == ListSize - 1) begin
           job_final = 1'b1;
           outcome_pass = cand.crc_pass;
@@ -794,6 +833,19 @@ module tb_decoder;
       );
       run_job(frame);
     end
+  endtask
+
+  // noisy frames whose lists often hold two candidates on one node
+  task automatic test_shared_node(int frames, int unsigned mask, real ebn0_db);
+    test_noisy(frames, mask, ebn0_db, 1'b0);
+    $display("candidates on an earlier candidate's node %0d, delivered %0d", shared_presented,
+             shared_delivered);
+    if (shared_presented < SharedNodeMin)
+      tb_error($sformatf(
+               "only %0d candidates on an earlier candidate's node, at least %0d needed",
+               shared_presented,
+               SharedNodeMin
+               ));
   endtask
 
   task automatic test_zero();
@@ -1132,6 +1184,8 @@ module tb_decoder;
       "dec_reset": test_reset(frames > 0 ? frames : 8, real'(ebn0_centi) / 100.0);
       "dec_saved": test_saved();
       "dec_overlap": test_overlap(frames > 0 ? frames : 20, real'(ebn0_centi) / 100.0);
+      "dec_shared_node":
+      test_shared_node(frames > 0 ? frames : 80, mask, real'(ebn0_centi) / 100.0);
       default:
       if (test_name.len() > 9 && test_name.substr(0, 8) == "dec_noisy")
         test_noisy(frames > 0 ? frames : 20, mask, real'(ebn0_centi) / 100.0, mixed != 0);
