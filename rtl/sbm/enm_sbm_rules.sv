@@ -36,6 +36,7 @@ module enm_sbm_rules
 
   proc_entry_t base;
   logic [MaskW-1:0] inc_bit;
+  logic received;
   logic [CountW-1:0] count_next;
   logic [IncW-1:0] named;
   logic has_record;
@@ -57,7 +58,9 @@ module enm_sbm_rules
     end
   end
 
+  // an increment number past the mask reads as not received, so the read stays inside it
   assign inc_bit = MaskW'(1) << burst_inc;
+  assign received = |(entry.mask & inc_bit);
   assign has_record = entry_valid && entry.state == ProcIdle && entry.dlv_valid;
   assign record_hit = has_record && entry.dlv_seq == burst_seq;
   assign same_seq = entry_valid && entry.state != ProcIdle && entry.seq == burst_seq;
@@ -118,7 +121,7 @@ module enm_sbm_rules
           end else begin
             event_valid = 1'b0;
             combine = 1'b1;
-            combine_first = !entry.mask[burst_inc];
+            combine_first = !received;
             new_entry.count = count_next;
             new_entry.mask = entry.mask | inc_bit;
             cmd.lock = 1'b1;
