@@ -29,9 +29,9 @@ def write_job(path, top, golden, args, reference):
     ]
     if reference:
         reset, _, level = args.reset.partition("=")
-        # an x of the RTL is a don't-care, as synthesis takes it, and registers that kept
-        # their place are paired through the hints, so only moved ones are searched
-        lines += ["mode: replace", "golden_x: dont_care", "coarse_cells: true", "search: moved",
+        # an x of the RTL is a free value that the netlist must match whatever it is, and registers
+        # that kept their place are paired through the hints, so only moved ones are searched
+        lines += ["mode: replace", "golden_x: free", "coarse_cells: true", "search: moved",
                   f"reset: {{{reset}: {level}}}", f"reset_cycles: {args.reset_cycles}"]
         if args.hints:
             lines.append("hints: ['in/hints']")
