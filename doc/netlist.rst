@@ -39,13 +39,19 @@ in it as in the netlist, and it holds the 23 SRAM macros as cells of their
 Liberty files. A macro has no function in its Liberty file, so the checker
 takes every macro as a black box with the ports of that file: its outputs are
 free inputs of both designs, and every pin that drives it is compared. An x of
-the RTL is taken as a don't-care, as synthesis takes it, so the netlist may hold
-any value where the RTL holds x. The reference has such an x where the
-manager's rules read the received mask of a process with the increment number
-of a burst, which can pass the five increments of the mask. The design bounds
-the increment number before it reaches the manager, but the proof does not show
-this, and with x not taken as a don't-care the checker finds a difference at
-the manager's ``combine_first_q`` for exactly that read.
+the RTL is a free value, and the netlist must match the RTL whatever that value
+is. A proof that passes therefore also shows that no x of the RTL reaches a
+compare point or a register.
+
+The manager's rules read the received mask of a process with the increment
+number of a burst. The number has three bits and the mask five, and the rules
+read the mask through a one-hot decode of the number, so that a number above 4
+reads as not received and the read never leaves the mask. Earlier revisions
+indexed the mask with the number directly, and the reference held an x for the
+numbers 5 to 7. Ingest never passes such a number, but nothing in the manager
+bounded it, and the checker found a difference at the manager's
+``combine_first_q`` for that read unless it took an x of the RTL as a
+don't-care.
 
 Synthesis removes 264 of the 23,905 register bits of the RTL (bits that nothing
 reads, constant bits and duplicates), so the registers of the synthesized link
@@ -126,7 +132,7 @@ Results
 -------
 
 The first layout round came from a synthesized netlist (120,724 cells) written
-from an earlier state of the RTL than this revision. The proofs of that layout
+from an earlier state of the RTL than release 1.0. The proofs of that layout
 round were run one job at a time with the jobs of ``make pnr-equiv``, on the
 reference written from the same RTL as that netlist.
 
@@ -182,11 +188,11 @@ without an answer (exit 2) when their budgets of 1,800 s and 3,600 s ran out.
 The third limited the search to moved registers and found the difference at
 ``combine_first_q`` described above (exit 2, 104 s).
 
-On this revision, ``make pnr`` was run end to end on a clean copy: a new
+On release 1.0, ``make pnr`` was run end to end on a clean copy: a new
 synthesis of the RTL (119,883 cells), the seven layouts of the Layout document,
 then ``make pnr-equiv`` on that netlist and its routed units, and ``make gls``.
 
-.. list-table:: ``make pnr-equiv`` on this revision
+.. list-table:: ``make pnr-equiv`` on release 1.0
    :header-rows: 1
 
    * - Proof
@@ -226,8 +232,8 @@ then ``make pnr-equiv`` on that netlist and its routed units, and ``make gls``.
      - 512
      - 1 s
 
-Both links hold for every unit, so each routed netlist of this revision is
-proved equal to its RTL.
+Both links hold for every unit, so each routed netlist of release 1.0 is
+proved equal to its RTL. These proofs took an x of the RTL as a don't-care.
 
 Each link was also run once on a copy of its candidate with one NAND gate
 changed into an AND gate: a gate of the routed ingest netlist for the routed
@@ -235,7 +241,7 @@ link, and a gate of the control unit's register write decode in the
 synthesized netlist for the synthesized link. Both ended not equivalent (exit
 1), in 1 s and 69 s. These probes are not part of ``make pnr-equiv``.
 
-.. list-table:: ``make gls`` on this revision
+.. list-table:: ``make gls`` on release 1.0
    :header-rows: 1
 
    * - Run
@@ -270,3 +276,62 @@ tests with ``make gls-tests`` and ``GLS_NETLIST`` set to the result: smoke in
 38 s and harq_chase in 90 s, with every control output known in every cycle
 after reset. ``make gls`` does not build that netlist itself. No gate-level run
 checks timing, since the cell models run without their delays.
+
+Release 1.0.1 changes the manager's read of the received mask and the control
+unit's APB access after reset, and the reference proof no longer takes an x of
+the RTL as a don't-care. The steps of ``make pnr`` were run one at a time on a
+copy of the tree at this revision: ``make synth`` (120,493 cells, setup slack
++0.82 ns at the slow corner), the seven layouts, ``make layout-block``,
+``make layout-report``, ``make pnr-equiv`` and ``make gls``.
+
+.. list-table:: ``make pnr-equiv`` on release 1.0.1
+   :header-rows: 1
+
+   * - Proof
+     - Outcome
+     - Points compared
+     - Run time
+   * - synthesized
+     - equivalent, 23 macros compared at their pins
+     - 5,501
+     - 112 s
+   * - routed ``enm_sbm``
+     - equivalent
+     - 10,974
+     - 2 s
+   * - routed ``enm_vit_core``
+     - equivalent
+     - 22,333
+     - 4 s
+   * - routed ``enm_transmit``
+     - equivalent
+     - 14,988
+     - 3 s
+   * - routed ``enm_list``
+     - equivalent
+     - 15,721
+     - 4 s
+   * - routed ``enm_feedback``
+     - equivalent
+     - 11,218
+     - 4 s
+   * - routed ``enm_ingest``
+     - equivalent
+     - 1,059
+     - 1 s
+   * - routed ``enm_control``
+     - equivalent
+     - 515
+     - 1 s
+
+Both links hold for every unit with x of the RTL taken as a free value, so
+the RTL of this revision has no x that reaches a compare point, and each
+routed netlist is proved equal to it. The same synthesized-link job, run on
+the RTL of release 1.0 and a new synthesis of it, ended without an answer
+(exit 2, 173 s) and named the manager's ``combine_first_q`` as the point that
+differs.
+
+``make gls`` passed on the synthesized netlist of this revision: smoke in 22 s
+with every control output known in 11,772 of 11,772 cycles after reset,
+harq_chase in 33 s with 29,799 of 29,799, and the x probe failed smoke on both
+checks as required.
