@@ -20,6 +20,12 @@ during reset complete with ``pready`` high, read zero and have no effect. The
 first clock edge with ``rst_n`` high is the first cycle of normal operation, and
 every port may take a transfer in that cycle.
 
+The block sees no setup phase during reset. An access whose setup phase falls in
+reset and whose access phase falls in the first cycle after it is therefore
+answered like an access in reset. Its access phase completes in that cycle with
+``pready`` high and ``pslverr`` low, reads zero and changes nothing. An access
+whose setup phase is in the first cycle after reset is a normal access.
+
 Reset returns every unit to idle. The soft-buffer pool is free, every HARQ
 process is idle with no delivery record, every transmit slot is empty, every
 register holds its reset value and every counter is zero. RAM contents survive a
@@ -612,7 +618,7 @@ returns zero. ``pprot`` is ignored.
    * - 0x000
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010001
      - major version in 31:16, minor in 15:0
    * - 0x008
      - MAX_TX

@@ -255,6 +255,15 @@ folder. The review cases are those of the design review record.
        start beat, which the block must drop without counting, before new
        packets.
      - DR-4
+   * - reset_apb_across
+     - Thirteen APB accesses, each with its setup phase in the last cycle of
+       a reset and its access phase in the first cycle after it: writes to
+       every writable register, COUNTER_CLEAR, VERSION and an unmapped
+       address, and reads of VERSION, a link counter and an unaligned
+       address. Each must complete in that cycle without ``pslverr``, read
+       zero and change nothing, and a read back to back behind it must be
+       answered as a normal access.
+     - DR-4
    * - regs
      - Reset values, ``pslverr`` for unmapped, unaligned and read-only
        addresses and illegal values, byte strobes, a write without strobes,
@@ -501,6 +510,14 @@ the decode of an identical burst on another process, at least 600 cycles
 before its end. A flush sweep takes at least 32 cycles, because the manager
 applies one operation a cycle. The tests check that no decision has appeared
 before the reset and that FLUSH still reads busy.
+
+``reset_apb_across`` drives the APB port by hand, because the host model
+starts every access on its own edge. The block saw no setup phase for these
+accesses, so the interface specification has them answered like an access in
+reset. A write that took effect would show in the read behind it (FLUSH would
+also read busy), and a read or a refused write would show in ``prdata`` or
+``pslverr`` of the access itself. The test ends with two decoded frames and
+the final check of every counter and register.
 
 Long random runs
 ----------------

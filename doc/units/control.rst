@@ -17,6 +17,14 @@ combinationally from ``paddr`` in the access phase. ``prdata`` is zero outside
 a read access phase and during reset, and a write takes effect at the end of
 its access cycle.
 
+An access phase counts only when a setup phase was seen in the cycle before it
+out of reset. A register (``setup_q``), cleared by reset, holds ``psel`` and not
+``penable`` of the previous cycle. An access phase in the first cycle after
+reset, whose setup phase fell in reset, therefore completes with ``pready``
+high, ``pslverr`` low and zero read data and has no effect. The counter clear
+and the counter read, which both act in the setup phase, could not be
+completed for such an access in any case.
+
 The counter address (``cnt_link``, ``cnt_index``) is decoded from ``paddr``
 directly, so it is already valid in the setup phase. The feedback unit
 registers ``cnt_data`` at the end of the setup cycle, and the access phase
@@ -120,7 +128,8 @@ Reset
 
 Every register returns to its reset value, the timebase counter restarts and
 the pulses are low. An APB access during reset returns zero without an error
-and changes nothing.
+and changes nothing, and so does the access phase of an access whose setup
+phase fell in reset.
 
 Assertions
 ----------

@@ -46,6 +46,7 @@ package enm_tb_reset_tests_pkg;
         "reset_mid_increment": reset_mid_increment();
         "reset_mid_flush": reset_mid_flush();
         "reset_resync": reset_resync();
+        "reset_apb_across": reset_apb_across();
         default: found = 0;
       endcase
     endtask
@@ -132,7 +133,7 @@ package enm_tb_reset_tests_pkg;
     // every register at its reset value but IRQ_ENABLE, which the first write set
     task check_registers_clean();
       env.check_reg(RegPool, 0, "POOL after reset");
-      env.check_reg(RegVersion, VersionValue, "VERSION after reset");
+      env.check_reg(RegVersion, SpecVersion, "VERSION after reset");
       env.check_reg(RegMaxTx, MaxTxReset, "MAX_TX after reset");
       env.check_reg(RegLifetime, LifetimeReset, "LIFETIME after reset");
       env.check_reg(RegTickDiv, TickDivReset, "TICK_DIV after reset");
@@ -502,6 +503,89 @@ package enm_tb_reset_tests_pkg;
       env.host.max_gap = 4;
       reset_with_access(1);
       after_reset();
+    endtask
+
+    // APB access across the end of reset
+
+    task drive_setup(bit write, bit [ApbAddrW-1:0] addr, bit [31:0] data);
+      env.apb.vif.psel <= 1;
+      env.apb.vif.penable <= 0;
+      env.apb.vif.pwrite <= write;
+      env.apb.vif.paddr <= addr;
+      env.apb.vif.pwdata <= write ? data : $urandom;
+      env.apb.vif.pstrb <= write ? 4'hF : 4'h0;
+      env.apb.vif.pprot <= 3'($urandom);
+    endtask
+
+    // The setup phase falls in the last cycle of a reset and the access phase in the first
+    // cycle after it. A read of follow_addr follows back to back, its setup phase in the
+    // second cycle after reset, and must be answered as a normal access.
+    task access_across(bit write, bit [ApbAddrW-1:0] addr, bit [31:0] data,
+                       bit [ApbAddrW-1:0] follow_addr, bit [31:0] follow_data, bit follow_error);
+      string what = $sformatf("%s %h across the end of reset", write ? "write to" : "read of", addr);
+      while (env.apb.busy) @(posedge env.sys.clk);
+      env.apb.busy = 1;
+      @(posedge env.sys.clk);
+      env.sys.rst_n <= 0;
+      @(posedge env.sys.clk);
+      env.clear_models();
+      repeat (urange(0, 3)) @(posedge env.sys.clk);
+
+      drive_setup(write, addr, data);
+      @(posedge env.sys.clk);
+      env.sys.rst_n <= 1;
+      env.apb.vif.penable <= 1;
+      @(posedge env.sys.clk);
+      if (env.apb.vif.pready !== 1'b1) tb_error($sformatf("%s: pready low", what));
+      if (env.apb.vif.pslverr !== 1'b0) tb_error($sformatf("%s: pslverr high", what));
+      if (env.apb.vif.prdata !== '0)
+        tb_error($sformatf("%s: read data %h", what, env.apb.vif.prdata));
+
+      drive_setup(0, follow_addr, 0);
+      @(posedge env.sys.clk);
+      env.apb.vif.penable <= 1;
+      @(posedge env.sys.clk);
+      if (env.apb.vif.pready !== 1'b1 || env.apb.vif.pslverr !== follow_error) begin
+        tb_error($sformatf("%s: the read of %h behind it had pready %b pslverr %b", what,
+                           follow_addr, env.apb.vif.pready, env.apb.vif.pslverr));
+      end else if (!follow_error && env.apb.vif.prdata !== follow_data) begin
+        tb_error($sformatf("%s: %h reads %h behind it, expected %h", what, follow_addr,
+                           env.apb.vif.prdata, follow_data));
+      end
+      env.apb.vif.psel <= 0;
+      env.apb.vif.penable <= 0;
+      env.apb.busy = 0;
+    endtask
+
+    // Each access has a reset of its own. Every write would change its register or fail
+    // with pslverr as a normal access, and every read would return data.
+    task reset_apb_across();
+      bit [31:0] data;
+      env.configure(3, 60000, 400, 3);
+      env.set_irq_enable('1);
+      step(clean, 1, 1, 1, 0, random_payload(), DecAck);
+
+      access_across(1, RegMaxTx, 9, RegMaxTx, MaxTxReset, 0);
+      access_across(1, RegLifetime, 77, RegLifetime, LifetimeReset, 0);
+      access_across(1, RegTickDiv, 5, RegTickDiv, TickDivReset, 0);
+      access_across(1, RegShare, 7, RegShare, ShareReset, 0);
+      access_across(1, RegIrqEnable, 'hFF, RegIrqEnable, 0, 0);
+      access_across(1, RegFlush, 'h103, RegFlush, 0, 0);
+      access_across(1, RegCounterClear, 1, RegCounterClear, 0, 0);
+      access_across(1, RegVersion, 'h1234, RegVersion, SpecVersion, 0);
+      access_across(1, RegMaxTx, 0, RegMaxTx, MaxTxReset, 0);
+      access_across(1, 12'h004, 1, 12'h004, 0, 1);
+      access_across(0, RegVersion, 0, RegVersion, SpecVersion, 0);
+      access_across(0, RegCounterBase, 0, RegPool, 0, 0);
+      access_across(0, 12'h006, 0, RegFlush, 0, 0);
+
+      // no flush started, and the block works on
+      env.wait_cycles(100);
+      env.read_reg(RegFlush, data);
+      if (data != 0) tb_error($sformatf("FLUSH reads %h after the accesses", data));
+      step(clean, 1, 1, 2, 0, random_payload(), DecAck);
+      step(clean, 3, 7, 0, 0, random_payload(), DecAck);
+      env.final_check();
     endtask
 
     // the beats that the block took before reset are left out

@@ -28,6 +28,7 @@ module enm_control
   localparam logic [ShareW-1:0] ShareMax = ShareW'(NumBufs);
 
   logic access;
+  logic setup_q;
   logic write;
   logic read;
   logic [31:0] byte_mask;
@@ -73,7 +74,17 @@ module enm_control
   logic [LinkW-1:0] flush_new;
 
   // bus phases
-  assign access = psel && penable && rst_n;
+  // An access phase counts only after a setup phase seen out of reset. The one that
+  // follows a setup phase in reset completes without effect, like an access in reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_q <= 1'b0;
+    end else begin
+      setup_q <= psel && !penable;
+    end
+  end
+
+  assign access = psel && penable && rst_n && setup_q;
   assign write  = access && pwrite;
   assign read   = access && !pwrite;
 
