@@ -50,7 +50,7 @@ coverage-report:
 
 ci: lint elab test mutants-ci coverage formal
 
-.PHONY: fe-tables-report test-fe-cordic test-fe-sync mutants-equiv test-decoder test-sw test-saturation test-sbm all ci lint lint-verilator lint-slang lint-format elab test test-models test-top test-fe test-fe-models model ber tables-check clean
+.PHONY: sbm-plant fe-tables-report test-fe-cordic test-fe-sync mutants-equiv test-decoder test-sw test-saturation test-sbm all ci lint lint-verilator lint-slang lint-format elab test test-models test-top test-fe test-fe-models model ber tables-check clean
 
 all: lint elab test
 
@@ -132,6 +132,10 @@ test-fe-sync:
 	$(PYTHON) scripts/run_tests.py --list dv/fe/unit/sync/sync.list --filelist dv/fe/unit/sync/tb_sync.f \
 		--top tb_sync --known dv/tests/known_issues.list --build $(BUILD)/test-fe-sync \
 		--jobs $(JOBS) --sim-cmd '$(SIM_CMD)'
+
+# sbm-plant: deliberate test bugs in copies of the manager's RTL, each must fail a test
+sbm-plant:
+	$(PYTHON) scripts/sbm_plant.py --sim-cmd '$(SIM_CMD)' --build $(abspath $(BUILD))/sbm-plant --jobs $(JOBS)
 
 test-sbm:
 	$(PYTHON) scripts/run_tests.py --list dv/tests/sbm.list --filelist dv/unit/sbm/tb_sbm.f \

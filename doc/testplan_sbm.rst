@@ -56,27 +56,41 @@ flush step. The scoreboard therefore applies every operation in the manager's
 own order, and a burst sees every timeout and flush step whose event came
 before its decision.
 
-The manager's internal delays from a tick to a buffer's age, from an
-allocation to its first tick, and from a configuration write to its use are
-not specified. Where one of them decides an outcome, the scoreboard accepts
-either result and follows the one seen.
+The interface specification leaves the manager's internal delays open. The
+manager's unit document fixes those from a tick to a buffer's age, from an
+allocation to its first tick, from a configuration write to its use and from
+a decision to ``pool_used``, and the model predicts the exact cycle from them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Uncertainty
-     - Window
-   * - a tick against an allocation or restart
-     - 3 cycles either side
-   * - a tick against the cycle at which an age is compared
-     - from 5 cycles before to 1 cycle after
-   * - a write of MAX_TX, LIFETIME or SHARE against a decision
-     - 6 cycles before to 1 cycle after
-   * - a flush step against a burst of the flushed link
-     - a process may be visited before a burst decided at least one cycle
-       per lower process after the flush start, if no lower process is still
-       active. Where both cases give the same event, both are kept until a
-       later event tells them apart.
+   * - Delay
+     - Model
+   * - a tick against an allocation or restart decided in cycle :math:`d`
+     - the age counts the ticks from cycle :math:`d + 1`
+   * - a tick against the cycle :math:`c` at which the reached flag is read
+     - the flag counts the ticks up to cycle :math:`c - 2` and compares them
+       with LIFETIME of cycle :math:`c - 1`. It gives the expired flag of a
+       release decided in cycle :math:`c` and decides whether a TIMEOUT may be
+       decided in cycle :math:`c`.
+   * - a write of MAX_TX against a decision
+     - the value of the decision cycle
+   * - a write of SHARE against a burst's decision
+     - the link's own count against the value of the decision cycle, the
+       owed shares of all links summed from the value of two cycles before,
+       less the link's own owed share from the value of one cycle before
+   * - a decision against ``pool_used``
+     - the new count from the cycle of the decision event
+
+Two orders are left free by the interface specification, and there the
+scoreboard accepts either outcome and follows the one seen. A timeout may be
+taken in any cycle within its bound, so a burst can meet its process before
+or after a TIMEOUT, and the TIMEOUT is applied when its event appears. A burst
+of a flushed link sees each process either before or after its visit. A
+process may have been visited before a burst decided at least one cycle per
+lower process after the flush start, if no lower process is still active.
+Where both cases give the same event, both are kept until a later event tells
+them apart.
 
 Checks
 ------
@@ -91,10 +105,10 @@ Checks
        rules at the burst's decision, the decode outcome at the release's
        decision. An event with nothing to answer is an error.
    * - TIMEOUT
-     - Names an active process whose buffer is unlocked and may have reached
-       the lifetime, with the frame's sequence number and every other field
-       zero. A buffer that has surely reached its lifetime while unlocked
-       must be freed within 300 cycles.
+     - Names an active process whose buffer is unlocked and whose reached
+       flag is set in the decision cycle, with the frame's sequence number
+       and every other field zero. A buffer whose flag is set while it is
+       unlocked must be freed within 300 cycles.
    * - flush
      - Events of type 0 name active, unlocked processes of the flushed link
        in ascending order, each once, with the abandoned flag.
@@ -126,8 +140,8 @@ Checks
        presented while no burst is in flight is taken within three cycles, and
        an offered release within four.
    * - pool
-     - ``pool_used`` equals the model's count of allocated buffers once the
-       count has been stable for 4 cycles.
+     - ``pool_used`` equals the model's count of allocated buffers in every
+       cycle.
    * - handshakes
      - ``desc_ready`` and ``release_in.ready`` only with ``valid``, a job held
        until taken, no unknown strobe out of reset, no unknown event, job or
@@ -211,8 +225,13 @@ The list is ``dv/tests/sbm.list``. Each test ends with ``TEST PASSED`` or with
      - MAX_TX written from 2 to 3 around the issue of an erased burst that
        takes a count to 2, and SHARE from 4 to 5 around the issue of a new
        frame of a link holding 4 buffers, from 4 cycles before to 6 cycles
-       after the issue. Once a write is too late for the burst, every later
-       one must be too.
+       after the issue. The scoreboard predicts from the write's cycle
+       whether the burst uses the new value.
+   * - ``sbm_alloc_tick``
+     - At a LIFETIME of one tick, a tick from 3 cycles before to 3 cycles
+       after the decision that allocates a buffer, and the same around a
+       restart. The failing decode's answer must be NACK for a tick up to
+       the decision cycle and FAIL with the expired flag for a later one.
    * - ``sbm_reset``
      - A reset in a combine, in a decode and in a flush. Afterwards
        ``pool_used`` is zero, ``admit`` is high, no flush runs, no soft-buffer
@@ -254,43 +273,48 @@ plusargs:
 .. code-block:: sh
 
    verilator --binary --timing --assert --x-initial unique --top-module tb_sbm \
-       -F dv/unit/sbm/tb_sbm.f -o tb_sbm
+       -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -F dv/unit/sbm/tb_sbm.f -o tb_sbm
    obj_dir/tb_sbm +verilator+seed+1 +verilator+rand+reset+2 +TEST=sbm_expiry_race
 
 Limits
 ------
 
-* The tick, allocation and configuration windows above make the checks
-  tolerant by a few cycles at each boundary, so a manager whose age or
-  lifetime comparison is off by one cycle passes.
+* The scoreboard holds the manager to the delays of its unit document. A
+  manager that met the interface specification with other internal delays
+  would fail, so the testbench belongs to this microarchitecture.
 * Flush steps on processes that are idle or counting send no event, so the
   order of the sweep is checked only through the events of active processes
   and through bursts that meet the sweep.
 * The decoder stand-in never reads while a combine runs, because the manager
   offers a job only after its combine, so the port arbitration between the
   two is exercised only by the top-level tests.
-* Only bursts of a correct length reach the manager, as ingest discards the
-  others.
-* The interface specification does not say in which cycle a configuration
-  write stops applying to a burst in resolution. ``sbm_config_race`` checks
-  only that the change of value is clean, and the scoreboard accepts either
-  value within its window.
+* Only bursts of a correct length and of increments 0 to 4 reach the
+  manager, as ingest discards the others. The manager's rule for an increment
+  number above 4 is not simulated.
+* The cycle of a flush visit and of a timeout is not predicted, only their
+  order against the events seen and the bound of a timeout.
+* SHARE never changes in two consecutive cycles in these tests, nor can it
+  through the register port. Two such changes could make the owed total fall
+  below the link's own owed share, and there the manager takes the difference
+  as unsigned and the model as signed.
 
 Results
 -------
 
-``make test-sbm`` ran the list on the simulator of the flow, and all 19 tests
-passed. Verilator built the testbench and gave the same results. The first
+``make test-sbm`` ran the list on the simulator of the flow, and all 20 tests
+passed with the exact delays of the model. Verilator 5.052 built the testbench
+with the command above, which turns off the width warnings as the testbench
+package does, and gave the same results for every test. The first
 runs of ``sbm_release_grant`` showed a descriptor that had waited through a
 burst taken in the cycle in which that burst's decision event was sent, which
 the manager's bound checker refuses (``a_desc_answered``,
 ``a_decision_owed``). The manager now takes it in the following cycle.
 
-Over the list the scoreboard compared 1,246 decision events, 203 TIMEOUT
-notices and 791 jobs, and 1,294,716 LLRs in 295,860 soft-buffer words. Every
+Over the list the scoreboard compared 1,267 decision events, 222 TIMEOUT
+notices and 818 jobs, and 1,339,710 LLRs in 304,781 soft-buffer words. Every
 row of the HARQ rules and of the decode outcome was reached, the least often
 being the busy refusal of a counting process (once) and the erased first
-burst of a new frame on an active process (four times).
+burst of a new frame on an active process (three times).
 
 .. list-table:: Races against the cycle of a tick or a free
    :header-rows: 1
@@ -315,14 +339,40 @@ burst of a new frame on an active process (four times).
    * - ``sbm_config_race``
      - MAX_TX and SHARE written up to 3 cycles after the burst's issue, that
        is up to its decision, were used by the burst. Later writes were not.
+   * - ``sbm_alloc_tick``
+     - NACK for a tick from 3 cycles before the allocating or restarting
+       decision to the decision cycle, FAIL with the expired flag for a tick
+       1 to 3 cycles after it.
 
 Each of the three rows of the mutant table for the manager that are expected
-to be killed (M02, M08, M17), applied to a copy of the design, fails between 5
-and 9 tests of the list, and the two rows proved equivalent (M11, M30) pass
-every test. ``sbm_release_grant`` was left out of these runs, which were made
-before ``sbm_config_race`` and ``sbm_reset`` were added. Five errors planted in copies of the testbench's
-model (combining without saturation, a share rule without the owed shares,
-repeated NACKs naming the last increment again, no expired flag, a delivery
-record kept by another sequence number) each fail between 2 and 8 tests.
+to be killed (M02, M08, M17), applied to a copy of the design, fails between 6
+and 10 tests of the list, and the two rows proved equivalent (M11, M30) pass
+every test. Five errors planted in copies of the testbench's model (combining
+without saturation, a share rule without the owed shares, repeated NACKs
+naming the last increment again, no expired flag, a delivery record kept by
+another sequence number) each failed between 2 and 8 tests of the list as it
+was before the exact delays. These model errors were not run again.
+
+Two deliberate test bugs planted in copies of the manager's RTL show that the
+exact delays are checked. ``scripts/sbm_plant.py`` applies each to a copy of
+the tree and runs the whole list, and fails unless a test catches it
+(``python3 scripts/sbm_plant.py --sim-cmd '<simulation command>'``). The
+product RTL is never changed.
+
+.. list-table:: Errors planted in copies of the RTL
+   :header-rows: 1
+
+   * - Planted error
+     - Tests that fail
+   * - ``age_early``: the age comparison counts the tick of its own cycle,
+       so a buffer reaches its lifetime one cycle early
+     - ``sbm_release_timeout`` (FAIL with the expired flag for a tick 2
+       cycles after the release handshake)
+   * - ``age_alloc_tick``: a tick in the cycle of the allocating decision is
+       counted in the new age
+     - ``sbm_alloc_tick``
+
+With the model and the list as they were before the exact delays, both
+planted errors passed every test.
 
 Run on three jobs, the list takes about a minute.

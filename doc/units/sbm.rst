@@ -156,19 +156,34 @@ Pool
      - registered age ≥ LIFETIME, one cycle behind the age
 
 Each link has a count of buffers held, and the pool keeps the number
-allocated (``ctrl.pool_used``). A new frame gets a buffer when a buffer is free
-and either its link holds fewer than SHARE buffers or the free buffers exceed
-the owed shares of the other links. The lowest free buffer is taken.
+allocated (``ctrl.pool_used``). Both change at the end of the decision cycle,
+so ``ctrl.pool_used`` changes in the cycle of the decision event. A new frame
+gets a buffer when a buffer is free and either its link holds fewer than SHARE
+buffers or the free buffers exceed the owed shares of the other links. The
+lowest free buffer is taken.
 
 The manager reads MAX_TX, SHARE and LIFETIME from ``ctrl`` in every cycle and
 keeps no copy per operation. For the rule that a configuration write takes
 effect for operations that start after it, an operation starts at its
 decision, three cycles after it issues (for a burst, three cycles after the
 descriptor handshake). MAX_TX and the comparison of the link's own count with
-SHARE use the values of the decision cycle. The owed shares of the other links
-are registered from SHARE and summed, so their sum at the decision reflects
-SHARE as it was two cycles earlier. LIFETIME is compared with the ages one
-cycle before the reached flags are read.
+SHARE use the values of the decision cycle. The owed share of each link is
+registered from SHARE of the cycle before the decision, and the sum over all
+links from SHARE of two cycles before it. The owed shares of the other links
+are that sum less the link's own registered owed share. The held counts do not
+change in these cycles, because a burst issues into an empty pipeline.
+
+Ages count ticks at the end of the tick's cycle. The decision that allocates
+or restarts a buffer clears its age at the end of the decision cycle, so a tick
+in that cycle is not counted. With the decision in cycle :math:`d`, the age in
+cycle :math:`c` holds the ticks of cycles :math:`d + 1` to :math:`c - 1`. The
+reached flag read in cycle :math:`c` compares the age of cycle :math:`c - 1`
+with LIFETIME of cycle :math:`c - 1`, so it counts the ticks of cycles
+:math:`d + 1` to :math:`c - 2`. A release decided in cycle :math:`c` reports
+the expired flag, and a timeout decided in cycle :math:`c` is applied, exactly
+when this flag is set. For example, a release decided three cycles after its
+handshake :math:`r` sees a tick of cycle :math:`r + 1` and misses one of cycle
+:math:`r + 2`.
 
 A timeout is taken for the lowest buffer that is allocated, unlocked and
 reached. It frees the buffer, writes the entry idle without a record and sends
@@ -279,6 +294,10 @@ listed.
    * - descriptor waiting across a decision
      - taken after the decision event of the burst in flight, never in the
        same cycle
+   * - increment number above 4 in a descriptor
+     - read as not received, so the read of the received mask stays within
+       its five bits, and not added to the mask. Ingest discards such a burst
+       as malformed, so the case does not arise in the block.
 
 Model checking
 --------------

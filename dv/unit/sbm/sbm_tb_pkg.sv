@@ -9,13 +9,6 @@ package sbm_tb_pkg;
   // combine cycles from start to done, by increment, with the port free
   localparam int CombineCycles[NumIncs] = '{1324, 427, 610, 636, 639};
 
-  // uncertainty of a tick against an allocation and against an evaluation, in cycles
-  localparam int AllocMargin = 3;
-  localparam int EvalMargin = 5;
-
-  // a configuration write near an operation may apply either way
-  localparam int ConfigMargin = 6;
-
   // a buffer past its lifetime and unlocked is freed within this many cycles
   localparam int TimeoutBound = 300;
 
@@ -161,38 +154,18 @@ package sbm_tb_pkg;
         values.push_back(value);
         cycles.push_back(cycle);
       end
-      while (values.size() > 4) begin
+      while (values.size() > 8) begin
         void'(values.pop_front());
         void'(cycles.pop_front());
       end
     endfunction
 
-    // values that an operation decided at cycle c may have used
-    function void around(longint c, ref int result[$]);
-      result.delete();
-      result.push_back(values[$]);
+    // the value in cycle c
+    function int at(longint c);
       for (int i = values.size() - 1; i > 0; i--) begin
-        if (cycles[i] < c - ConfigMargin) break;
-        result.push_back(values[i-1]);
+        if (cycles[i] <= c) return values[i];
       end
-    endfunction
-
-    function int lowest(longint c);
-      int options[$];
-      int result;
-      around(c, options);
-      result = options[0];
-      foreach (options[i]) if (options[i] < result) result = options[i];
-      return result;
-    endfunction
-
-    function int highest(longint c);
-      int options[$];
-      int result;
-      around(c, options);
-      result = options[0];
-      foreach (options[i]) if (options[i] > result) result = options[i];
-      return result;
+      return values[0];
     endfunction
   endclass
 
@@ -278,14 +251,18 @@ package sbm_tb_pkg;
       return n;
     endfunction
 
-    function bit can_allocate(int link, int share_value);
+    // The own count is compared with SHARE of the decision cycle. The owed shares of the
+    // other links are the sum over all links, taken with SHARE of two cycles before, less the
+    // link's own owed share, taken with SHARE of one cycle before.
+    function bit can_allocate(int link, int share_now, int share_sum, int share_own);
       int free_count = NumBufs - allocated();
       int owed = 0;
       if (free_count == 0) return 0;
-      if (held(link) < share_value) return 1;
+      if (held(link) < share_now) return 1;
       for (int l = 0; l < NumLinks; l++) begin
-        if (l != link && held(l) < share_value) owed += share_value - held(l);
+        if (held(l) < share_sum) owed += share_sum - held(l);
       end
+      if (held(link) < share_own) owed -= share_own - held(link);
       return free_count > owed;
     endfunction
 
@@ -325,19 +302,14 @@ package sbm_tb_pkg;
       end
     endfunction
 
-    function int age_min(int b, longint c);
-      return ticks_between(alloc_cycle[b] + AllocMargin + 1, c - EvalMargin);
+    // age in cycle c: the ticks after the allocating decision and before cycle c
+    function int age(int b, longint c);
+      return ticks_between(alloc_cycle[b] + 1, c - 1);
     endfunction
 
-    function int age_max(int b, longint c);
-      return ticks_between(alloc_cycle[b] - AllocMargin, c + 1);
-    endfunction
-
-    // 1 reached, 0 not reached, 2 either
-    function int reached(int b, longint c);
-      if (age_min(b, c) >= lifetime.highest(c)) return 1;
-      if (age_max(b, c) < lifetime.lowest(c)) return 0;
-      return 2;
+    // the reached flag read in cycle c compares the age with LIFETIME of the cycle before
+    function bit reached(int b, longint c);
+      return age(b, c - 1) >= lifetime.at(c - 1);
     endfunction
 
     // flush sweep
@@ -378,7 +350,8 @@ package sbm_tb_pkg;
   endclass
 
   function automatic sbm_result resolve_burst(sbm_model model, sbm_burst burst, entry_t e,
-                                              int max_tx, int share_value);
+                                              int max_tx, int share_now, int share_sum,
+                                              int share_own);
     sbm_result r = new();
     bit fresh;
     dec_hdr_t hdr = '0;
@@ -467,7 +440,7 @@ package sbm_tb_pkg;
       e.last_named = NumIncs - 1;
       hdr.count = 1;
 
-    end else if (!model.can_allocate(burst.link, share_value)) begin
+    end else if (!model.can_allocate(burst.link, share_now, share_sum, share_own)) begin
       r.row = fresh ? RowFreshBusy : RowCountingBusy;
       hdr.dtype = DecBusy;
 
@@ -572,8 +545,6 @@ package sbm_tb_pkg;
     longint due_since[NumBufs];
     longint desc_wait_since = -1;
     longint release_wait_since = -1;
-    int pool_model;
-    longint pool_change;
     bit pool_reported;
 
     // counts
@@ -597,8 +568,6 @@ package sbm_tb_pkg;
       read_addr.delete();
       read_cycle.delete();
       foreach (due_since[b]) due_since[b] = -1;
-      pool_model = 0;
-      pool_change = 0;
       pool_reported = 0;
     endfunction
 
@@ -654,8 +623,6 @@ package sbm_tb_pkg;
       int pid = burst.link * ProcsPerLink + burst.proc_id;
       entry_t options[$];
       bit visit_first[$];
-      int max_options[$];
-      int share_options[$];
       sbm_result found[$];
       sbm_result first;
       bit either;
@@ -678,21 +645,20 @@ package sbm_tb_pkg;
           visit_first.push_back(1);
         end
       end
-      model.max_tx.around(d, max_options);
-      model.share.around(d, share_options);
-
+      // configuration as the decision cycle and the registered owed shares see it
       foreach (options[i]) begin
-        foreach (max_options[m]) begin
-          foreach (share_options[h]) begin
-            sbm_result r = resolve_burst(
-                model, burst, options[i], max_options[m], share_options[h]
-            );
-            r.visit_before = visit_first[i];
-            if (first == null) first = r;
-            if (s.event_valid ? (!r.combined && r.hdr == s.event_hdr) : r.combined)
-              found.push_back(r);
-          end
-        end
+        sbm_result r = resolve_burst(
+            model,
+            burst,
+            options[i],
+            model.max_tx.at(d),
+            model.share.at(d),
+            model.share.at(d - 2),
+            model.share.at(d - 1)
+        );
+        r.visit_before = visit_first[i];
+        if (first == null) first = r;
+        if (s.event_valid ? (!r.combined && r.hdr == s.event_hdr) : r.combined) found.push_back(r);
       end
 
       if (found.size() == 0) begin
@@ -818,13 +784,13 @@ package sbm_tb_pkg;
     function void decide_release(const ref sbm_sample_t s);
       int pid = burst.link * ProcsPerLink + burst.proc_id;
       entry_t options[$];
-      int max_options[$];
-      int expired_options[$];
       int b;
       bit matched;
       dec_hdr_t first_hdr;
       bit have_first;
       longint c = cycle - 1;
+      int max_tx;
+      bit expired;
 
       options.push_back(model.entries[pid]);
       if (model.alt_valid[pid]) options.push_back(model.alt_entries[pid]);
@@ -835,57 +801,46 @@ package sbm_tb_pkg;
         answer(s.event_hdr);
         return;
       end
-      model.max_tx.around(c, max_options);
-      case (model.reached(
-          b, c
-      ))
-        0: expired_options = '{0};
-        1: expired_options = '{1};
-        default: expired_options = '{0, 1};
-      endcase
+      max_tx  = model.max_tx.at(c);
+      expired = model.reached(b, c);
 
       foreach (options[i]) begin
-        foreach (max_options[m]) begin
-          foreach (expired_options[x]) begin
-            entry_t e = options[i];
-            dec_hdr_t hdr = '0;
-            outcome_e outcome;
-            bit expired = expired_options[x];
-            hdr.link = burst.link[LinkW-1:0];
-            hdr.proc_id = burst.proc_id[ProcW-1:0];
-            hdr.seq = e.seq[SeqW-1:0];
-            hdr.count = e.count[CountW-1:0];
-            hdr.abandoned = burst_abandoned;
-            if (release_pass) begin
-              hdr.dtype = DecAck;
-              hdr.rank = release_rank[RankW-1:0];
-              hdr.expired = expired;
-              outcome = OutPass;
-              e = sbm_model::idle_entry();
-              e.record_valid = 1;
-              e.record_seq = options[i].seq;
-            end else if (e.count >= max_options[m] || expired) begin
-              hdr.dtype = DecFail;
-              hdr.expired = expired;
-              outcome = expired && e.count < max_options[m] ? OutFailExpired : OutFailMax;
-              e = sbm_model::idle_entry();
-            end else begin
-              int named = sbm_model::next_named(e);
-              hdr.dtype = DecNack;
-              hdr.next_inc = named[IncW-1:0];
-              outcome = &e.mask ? OutNackRepeat : OutNack;
-              e.last_named = named;
-            end
-            if (!have_first) begin
-              first_hdr  = hdr;
-              have_first = 1;
-            end
-            if (!matched && s.event_valid && s.event_hdr == hdr) begin
-              matched = 1;
-              model.outcome_hits[outcome]++;
-              model.entries[pid] = e;
-            end
-          end
+        entry_t e = options[i];
+        dec_hdr_t hdr = '0;
+        outcome_e outcome;
+        hdr.link = burst.link[LinkW-1:0];
+        hdr.proc_id = burst.proc_id[ProcW-1:0];
+        hdr.seq = e.seq[SeqW-1:0];
+        hdr.count = e.count[CountW-1:0];
+        hdr.abandoned = burst_abandoned;
+        if (release_pass) begin
+          hdr.dtype = DecAck;
+          hdr.rank = release_rank[RankW-1:0];
+          hdr.expired = expired;
+          outcome = OutPass;
+          e = sbm_model::idle_entry();
+          e.record_valid = 1;
+          e.record_seq = options[i].seq;
+        end else if (e.count >= max_tx || expired) begin
+          hdr.dtype = DecFail;
+          hdr.expired = expired;
+          outcome = expired && e.count < max_tx ? OutFailExpired : OutFailMax;
+          e = sbm_model::idle_entry();
+        end else begin
+          int named = sbm_model::next_named(e);
+          hdr.dtype = DecNack;
+          hdr.next_inc = named[IncW-1:0];
+          outcome = &e.mask ? OutNackRepeat : OutNack;
+          e.last_named = named;
+        end
+        if (!have_first) begin
+          first_hdr  = hdr;
+          have_first = 1;
+        end
+        if (!matched && s.event_valid && s.event_hdr == hdr) begin
+          matched = 1;
+          model.outcome_hits[outcome]++;
+          model.entries[pid] = e;
         end
       end
 
@@ -937,15 +892,17 @@ package sbm_tb_pkg;
           error($sformatf(
                 "TIMEOUT for link %0d process %0d while its buffer %0d is locked", link, proc_id, b
                 ));
-        else if (model.reached(b, cycle - 1) == 0)
+        else if (!model.reached(b, cycle - 1))
           error($sformatf(
-                "TIMEOUT for link %0d process %0d at age %0d of lifetime %0d",
+                "TIMEOUT for link %0d process %0d decided at age %0d of lifetime %0d",
                 link,
                 proc_id,
-                model.age_max(
-                    b, cycle - 1
+                model.age(
+                    b, cycle - 2
                 ),
-                model.lifetime.now()
+                model.lifetime.at(
+                    cycle - 2
+                )
                 ));
         if (hdr != expected)
           error($sformatf("TIMEOUT header %s, expected %s", header_text(hdr), header_text(expected)
@@ -1173,7 +1130,7 @@ package sbm_tb_pkg;
     // a buffer past its lifetime and unlocked is freed within the bound
     function void timeouts_due();
       for (int b = 0; b < NumBufs; b++) begin
-        if (model.owner[b] >= 0 && !model.locked[b] && model.reached(b, cycle) == 1) begin
+        if (model.owner[b] >= 0 && !model.locked[b] && model.reached(b, cycle)) begin
           if (due_since[b] < 0) due_since[b] = cycle;
           else if (cycle - due_since[b] == TimeoutBound)
             error($sformatf(
@@ -1184,14 +1141,12 @@ package sbm_tb_pkg;
       end
     endfunction
 
+    // pool_used changes in the cycle after the decision, with its event
     function void pool_check(const ref sbm_sample_t s);
       int n = model.allocated();
-      if (n != pool_model) begin
-        pool_model = n;
-        pool_change = cycle;
+      if (s.pool_used == n) begin
         pool_reported = 0;
-      end
-      if (cycle - pool_change >= 4 && s.pool_used != n && !pool_reported) begin
+      end else if (!pool_reported) begin
         error($sformatf("pool_used %0d, model holds %0d buffers", s.pool_used, n));
         pool_reported = 1;
       end

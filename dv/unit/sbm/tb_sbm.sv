@@ -755,6 +755,44 @@ module tb_sbm;
     check_pool(0, "end");
   endtask
 
+  // a tick around the decision that allocates or restarts a buffer, at a lifetime of one tick
+  task automatic test_alloc_tick();
+    sbm_burst b;
+    string lines[2];
+    configure(15, 1, 2);
+    for (int restart = 0; restart < 2; restart++) begin
+      lines[restart] = "";
+      for (int offset = -3; offset <= 3; offset++) begin
+        longint issue;
+        bit expired;
+        int p = 4 + 7 * restart + offset;
+        if (restart) run(5, p, 1, 0, 0, 0, b);
+        wait_idle();
+        issue = cycle + 20;
+        b = make(5, p, restart ? 2 : 1, 0, 0, 0);
+        b.read_other = 0;
+        b.present_cycle = issue;
+        b.release_cycle = issue + 600;
+        control.tick_at.push_back(issue + 3 + offset);
+        ingest.push(b);
+        wait_answer(b);
+        if (b.handshake != issue) tb_error($sformatf("%s not taken when presented", b.describe()));
+        expired = b.answer.dtype == DecFail && b.answer.expired;
+        if (expired != (offset >= 1))
+          tb_error($sformatf("tick %0d cycles from the decision: %s", offset, header_text(b.answer)));
+        lines[restart] = {lines[restart], expired ? " FAIL" : " NACK"};
+        if (!expired) begin
+          tick_in(4);
+          wait_cycles(TimeoutBound);
+        end
+        wait_idle();
+        check_pool(0, $sformatf("offset %0d", offset));
+      end
+      $display("tick at offsets -3 to 3 from the %s decision:%s",
+               restart ? "restarting" : "allocating", lines[restart]);
+    end
+  endtask
+
   // reset in the middle of a combine, a decode and a flush
   task automatic reset_models();
     ingest.reset();
@@ -979,6 +1017,7 @@ module tb_sbm;
       "sbm_restart": test_restart();
       "sbm_plan_cases": test_plan_cases();
       "sbm_config_race": test_config_race();
+      "sbm_alloc_tick": test_alloc_tick();
       "sbm_reset": test_reset();
       "sbm_random": test_random(bursts);
       default: tb_error($sformatf("unknown test %s", test_name));
