@@ -21,7 +21,7 @@
   (ENM_REG_LINK_COUNTER_BASE + ENM_REG_LINK_COUNTER_STRIDE * (link) + 4u * (index))
 
 /* reset values */
-#define ENM_VERSION_VALUE      0x00010000u
+#define ENM_VERSION_VALUE      0x00010001u
 #define ENM_MAX_TX_RESET       5u
 #define ENM_LIFETIME_RESET     30000u
 #define ENM_TICK_DIV_RESET     96000u

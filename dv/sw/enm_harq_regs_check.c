@@ -33,7 +33,7 @@ static const struct expect table[] = {
     ROW(ENM_REG_LINK_COUNTER_STRIDE, 0x040),
 
     /* reset values */
-    ROW(ENM_VERSION_VALUE, 0x00010000),
+    ROW(ENM_VERSION_VALUE, 0x00010001),
     ROW(ENM_MAX_TX_RESET, 5),
     ROW(ENM_LIFETIME_RESET, 30000),
     ROW(ENM_TICK_DIV_RESET, 96000),

@@ -22,6 +22,9 @@ package enm_tb_pkg;
   int error_limit = 30;
   int next_burst_id;
 
+  // VERSION of this release, from the register map
+  localparam logic [31:0] SpecVersion = 32'h0001_0001;
+
   function automatic void tb_error(string message);
     error_count++;
     if (error_count <= error_limit) $display("ERROR: %s", message);

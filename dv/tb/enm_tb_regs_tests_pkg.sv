@@ -227,7 +227,7 @@ package enm_tb_regs_tests_pkg;
     // every register and every counter address against the shadow and the model
     task automatic check_map(string when);
       bit [31:0] data;
-      expect_reg(RegVersion, VersionValue, {"VERSION ", when});
+      expect_reg(RegVersion, SpecVersion, {"VERSION ", when});
       foreach (shadow[addr]) begin
         expect_reg(addr, shadow[addr], $sformatf("register %h %s", addr, when));
       end
@@ -358,7 +358,7 @@ package enm_tb_regs_tests_pkg;
         read(RegMaxTx, data, 0, 3'(prot));
         if (data != value) tb_error($sformatf("MAX_TX reads %h with pprot %0d", data, prot));
         read(RegVersion, data, 0, 3'(prot));
-        if (data != VersionValue) tb_error($sformatf("VERSION reads %h with pprot %0d", data, prot));
+        if (data != SpecVersion) tb_error($sformatf("VERSION reads %h with pprot %0d", data, prot));
         read(counter_addr(0, CntLate), data, 0, 3'(prot));
         if (data != env.model.counters[0][CntLate])
           tb_error($sformatf("late counter reads %h with pprot %0d", data, prot));

@@ -912,7 +912,7 @@ package enm_tb_tests_pkg;
         end
         begin
           env.apb.read(RegVersion, data, slverr);
-          if (data != VersionValue || slverr) tb_error("APB read in the first cycle failed");
+          if (data != SpecVersion || slverr) tb_error("APB read in the first cycle failed");
         end
       join
       env.mod_monitor.ready_percent = 60;
@@ -1147,7 +1147,7 @@ package enm_tb_tests_pkg;
     endtask
 
     task check_reset_values();
-      env.check_reg(RegVersion, VersionValue, "VERSION");
+      env.check_reg(RegVersion, SpecVersion, "VERSION");
       env.check_reg(RegMaxTx, MaxTxReset, "MAX_TX");
       env.check_reg(RegLifetime, LifetimeReset, "LIFETIME");
       env.check_reg(RegTickDiv, TickDivReset, "TICK_DIV");

@@ -211,7 +211,7 @@ package enm_pkg;
   localparam logic [ApbAddrW-1:0] RegCounterBase = 12'h100;
   localparam int unsigned LinkCounterStride = 'h40;
 
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
   localparam logic [CountW-1:0] MaxTxReset = 4'd5;
   localparam logic [LifetimeW-1:0] LifetimeReset = 16'd30000;
   localparam logic [TickDivW-1:0] TickDivReset = 24'd96000;
