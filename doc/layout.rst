@@ -217,10 +217,10 @@ units are not assembled into one die.
 Results
 -------
 
-The tables below were printed by ``make pnr`` on a clean copy of the revision
-whose RTL this document describes, with four threads per layout and two
-layouts at a time. The whole target, with the equivalence proofs and the
-gate-level tests of the Netlist document, took 29 minutes. Every unit is routed
+The tables below were printed by ``make layout-report`` on a copy of the
+revision whose RTL this document describes, after the steps of ``make pnr``
+(synthesis, the seven layouts and the block timing) were run one at a time
+with two threads per layout. Every unit is routed
 with no router violation and no unrouted net, and meets setup and hold at both
 corners at 10.417 ns. The cell count includes the buffers, hold buffers and
 clock-tree cells of layout, and leaves out fill cells. The area is that of the
@@ -248,87 +248,87 @@ for the wire.
      - DRC
      - Unrouted
    * - ``enm_sbm``
-     - 18,850
+     - 19,449
      - 11
      - 2300 x 2200
-     - 2,963,781
+     - 2,967,139
      - 60.9%
-     - +2.119
-     - +3.205
-     - +0.253
-     - +0.125
+     - +2.002
+     - +3.211
+     - +0.331
+     - +0.191
      - 0
      - 0
    * - ``enm_vit_core``
-     - 43,842
+     - 44,051
      - 7
      - 1700 x 1600
-     - 1,308,567
-     - 50.7%
-     - +3.797
-     - +5.748
-     - +0.336
-     - +0.166
+     - 1,309,098
+     - 50.8%
+     - +3.903
+     - +5.797
+     - +0.315
+     - +0.157
      - 0
      - 0
    * - ``enm_transmit``
-     - 36,301
+     - 36,255
      - 1
      - 1150 x 1100
-     - 656,595
-     - 56.1%
-     - +3.432
-     - +3.793
-     - +0.292
-     - +0.177
+     - 655,064
+     - 56.0%
+     - +3.135
+     - +3.612
+     - +0.287
+     - +0.183
      - 0
      - 0
    * - ``enm_list``
-     - 30,754
+     - 30,733
      - 0
-     - 999 x 999
-     - 473,281
-     - 51.2%
-     - +3.604
-     - +3.812
-     - +0.280
-     - +0.182
+     - 996 x 996
+     - 472,735
+     - 51.5%
+     - +3.457
+     - +3.751
+     - +0.324
+     - +0.180
      - 0
      - 0
    * - ``enm_feedback``
-     - 24,490
+     - 24,506
      - 0
-     - 881 x 881
-     - 359,044
+     - 883 x 883
+     - 359,894
      - 50.4%
-     - +3.550
-     - +3.786
-     - +0.293
-     - +0.192
+     - +3.495
+     - +3.763
+     - +0.285
+     - +0.191
      - 0
      - 0
    * - ``enm_ingest``
-     - 1,931
+     - 1,917
      - 4
      - 800 x 700
-     - 225,555
-     - 45.4%
-     - +3.013
-     - +3.570
-     - +0.254
-     - +0.188
+     - 225,176
+     - 45.3%
+     - +3.130
+     - +3.616
+     - +0.200
+     - +0.191
      - 0
      - 0
    * - ``enm_control``
-     - 1,250
+     - 1,274
      - 0
-     - 243 x 243
-     - 16,883
-     - 40.0%
-     - +1.982
-     - +3.147
-     - +0.417
-     - +0.195
+     - 244 x 244
+     - 17,084
+     - 40.2%
+     - +2.005
+     - +3.155
+     - +0.489
+     - +0.189
      - 0
      - 0
 
@@ -342,74 +342,74 @@ for the wire.
      - End
    * - ``enm_sbm``
      - setup, slow
-     - +2.119
-     - ``u_soft.u_ram.g_macro.g_rows[4].g_cols[0].u_tile.g_1024x64.u_macro/A_DOUT[12]``
-     - ``u_soft.u_ram.g_macro.tile_q[268]$_DFF_P_/D``
+     - +2.292
+     - ``u_soft.u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x64.u_macro/A_DOUT[21]``
+     - ``u_soft.u_ram.g_macro.tile_q[85]$_DFF_P_/D``
    * - ``enm_sbm``
      - hold, fast
-     - +0.125
-     - ``s3_entry_q[0]$_DFF_P_/Q``
-     - ``u_table.g_macro.g_rows[0].g_cols[0].u_tile.g_256x32.u_macro/A_DIN[0]``
+     - +0.191
+     - ``u_soft.u_ram.g_macro.row_d1[2]$_DFF_P_/Q``
+     - ``u_soft.u_ram.g_macro.row_d2[2]$_DFF_P_/D``
    * - ``enm_vit_core``
      - setup, slow
-     - +3.887
+     - +3.937
      - ``u_acs.group_q[0]$_SDFFE_PP0P_/Q``
-     - ``u_acs.pm_part_q[440]$_DFFE_PP_/D``
+     - ``u_acs.pm_part_q[386]$_DFFE_PP_/D``
    * - ``enm_vit_core``
      - hold, fast
-     - +0.166
-     - ``u_acs.pm_part_q[217]$_DFFE_PP_/Q``
-     - ``u_acs.pm_q[121]$_DFFE_PP_/D``
+     - +0.157
+     - ``u_acs.pm_part_q[208]$_DFFE_PP_/Q``
+     - ``u_acs.pm_q[112]$_DFFE_PP_/D``
    * - ``enm_transmit``
      - setup, slow
-     - +3.432
-     - ``u_payload.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x32.u_macro/A_DOUT[17]``
-     - ``u_payload.g_macro.tile_q[17]$_DFF_P_/D``
+     - +3.392
+     - ``u_payload.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x32.u_macro/A_DOUT[11]``
+     - ``u_payload.g_macro.tile_q[11]$_DFF_P_/D``
    * - ``enm_transmit``
      - hold, fast
-     - +0.177
-     - ``in_data_q[19]$_DFFE_PP_/Q``
-     - ``u_payload.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x32.u_macro/A_DIN[19]``
+     - +0.183
+     - ``in_data_q[20]$_DFFE_PP_/Q``
+     - ``u_payload.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x32.u_macro/A_DIN[20]``
    * - ``enm_list``
      - setup, slow
-     - +4.555
-     - ``node_step_q[0]$_DFFE_PP_/Q``
-     - ``u_pathbuf.g_lane[0].u_lane.g_flops.array_q[14]$_DFFE_PP_/D``
+     - +3.987
+     - ``node_step_q[1]$_DFFE_PP_/Q``
+     - ``u_pathbuf.g_lane[2].u_lane.g_flops.array_q[5]$_DFFE_PP_/D``
    * - ``enm_list``
      - hold, fast
-     - +0.182
-     - ``u_pathbuf.g_lane[1].u_lane.g_flops.array_q[2]$_DFFE_PP_/Q``
-     - ``u_pathbuf.g_lane[1].u_lane.g_flops.out_q[2]$_DFF_P_/D``
+     - +0.180
+     - ``u_pathbuf.g_lane[2].u_lane.g_flops.array_q[5]$_DFFE_PP_/Q``
+     - ``u_pathbuf.g_lane[2].u_lane.g_flops.out_q[5]$_DFF_P_/D``
    * - ``enm_feedback``
      - setup, slow
-     - +4.359
+     - +4.345
      - ``u_counters.update_link_q[2]$_DFFE_PP_/Q``
-     - ``u_counters.count_q[6][34]$_SDFF_PP0_/D``
+     - ``u_counters.count_q[3][176]$_SDFF_PP0_/D``
    * - ``enm_feedback``
      - hold, fast
-     - +0.192
-     - ``u_counters.count_q[2][144]$_SDFF_PP0_/Q``
-     - ``u_counters.count_q[2][144]$_SDFF_PP0_/D``
+     - +0.191
+     - ``u_out.out_data_q[0]$_DFFE_PP_/Q``
+     - ``u_out.out_data_q[0]$_DFFE_PP_/D``
    * - ``enm_ingest``
      - setup, slow
-     - +3.049
-     - ``g_bank[0].u_ram.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x8.u_macro/A_DOUT[3]``
-     - ``g_bank[0].u_ram.g_macro.tile_q[3]$_DFF_P_/D``
+     - +3.327
+     - ``g_bank[0].u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x8.u_macro/A_DOUT[1]``
+     - ``g_bank[0].u_ram.g_macro.tile_q[9]$_DFF_P_/D``
    * - ``enm_ingest``
      - hold, fast
-     - +0.188
-     - ``write_index[3]$_DFFE_PP_/Q``
-     - ``g_bank[1].u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x8.u_macro/A_ADDR[3]``
+     - +0.191
+     - ``write_data[0]$_DFFE_PP_/Q``
+     - ``g_bank[0].u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x8.u_macro/A_DIN[0]``
    * - ``enm_control``
      - setup, slow
-     - +5.318
-     - ``tick_count_q[1]$_SDFF_PP0_/Q``
-     - ``tick_count_q[23]$_SDFF_PP0_/D``
+     - +5.399
+     - ``tick_div_q[1]$_SDFFE_PP0P_/Q``
+     - ``tick_count_q[13]$_SDFF_PP0_/D``
    * - ``enm_control``
      - hold, fast
-     - +0.195
-     - ``lifetime_q[14]$_SDFFE_PP1P_/Q``
-     - ``lifetime_q[14]$_SDFFE_PP1P_/D``
+     - +0.189
+     - ``tick_div_q[20]$_SDFFE_PP0P_/Q``
+     - ``tick_div_q[20]$_SDFFE_PP0P_/D``
 
 .. list-table:: Whole block from the routed units
    :header-rows: 1
@@ -420,25 +420,26 @@ for the wire.
      - Start
      - End
    * - setup, slow
-     - +2.077
-     - +2.119
-     - ``u_sbm/u_soft.u_ram.g_macro.g_rows[4].g_cols[0].u_tile.g_1024x64.u_macro/A_DOUT[12]``
-     - ``u_sbm/u_soft.u_ram.g_macro.tile_q[268]$_DFF_P_/D``
+     - +2.005
+     - +2.292
+     - ``u_sbm/u_soft.u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x64.u_macro/A_DOUT[21]``
+     - ``u_sbm/u_soft.u_ram.g_macro.tile_q[85]$_DFF_P_/D``
    * - setup, fast
-     - +3.192
-     - +7.159
-     - ``u_sbm/cur_pid_q[5]$_SDFFE_PP0P_/Q``
-     - ``u_sbm/u_pool.reached_q[3]$_SDFF_PP0_/D``
+     - +3.155
+     - +7.085
+     - ``u_sbm/cur_pid_q[7]$_SDFFE_PP0P_/Q``
+     - ``u_sbm/u_pool.reached_q[5]$_SDFF_PP0_/D``
    * - hold, slow
-     - +0.253
-     - +0.253
-     - ``u_sbm/s3_entry_q[0]$_DFF_P_/Q``
-     - ``u_sbm/u_table.g_macro.g_rows[0].g_cols[0].u_tile.g_256x32.u_macro/A_DIN[0]``
+     - +0.249
+     - +0.389
+     - ``u_vit_core/u_acs.pm_part_q[208]$_DFFE_PP_/Q``
+     - ``u_vit_core/u_acs.pm_q[112]$_DFFE_PP_/D``
    * - hold, fast
-     - +0.125
-     - +0.125
-     - ``u_sbm/s3_entry_q[0]$_DFF_P_/Q``
-     - ``u_sbm/u_table.g_macro.g_rows[0].g_cols[0].u_tile.g_256x32.u_macro/A_DIN[0]``
+     - +0.157
+     - +0.157
+     - ``u_vit_core/u_acs.pm_part_q[208]$_DFFE_PP_/Q``
+     - ``u_vit_core/u_acs.pm_q[112]$_DFFE_PP_/D``
+
 
 Known limits
 ------------
