@@ -147,7 +147,9 @@ beat carries Q in bits 31:16 and I in bits 15:0, both two's complement.
      - sequence number
    * - 1
      - 31:0
-     - integer part of the refined first arrival :math:`T_1` (a sample count)
+     - integer part of the refined first arrival :math:`T_1` (bits 47:16, so
+       a negative fraction shows as the count before the arrival with a
+       fraction above one half)
    * - 2
      - 31:16
      - fraction of :math:`T_1` in units of :math:`2^{-16}` sample
@@ -189,7 +191,9 @@ Registers
 The registers are 32 bits wide at word addresses. Every access completes in
 its access phase (``pready`` high out of reset). ``pstrb`` is honoured per
 byte on writable registers, and a value is checked after the strobes are
-applied, so a write with no strobe set changes nothing and succeeds. An access
+applied, so a write with no strobe set changes nothing and succeeds, also
+where ENABLE would refuse the value. On IRQ_STATUS, REPLICA_DATA and
+COUNTER_CLEAR a byte without its strobe counts as zero. An access
 to an unmapped or unaligned address, a write to a read-only register, or a
 write of an illegal value completes with ``pslverr`` high and changes nothing.
 Bits outside a register's fields read zero and are ignored on write. ``pprot``
@@ -423,8 +427,8 @@ the sample is written). STATUS bit 0 is high while samples are processed.
 Clearing ENABLE stops detection at once, and a correlator result not yet
 taken by the sync unit is dropped. The open cluster and the history are
 cleared without counting, a burst in progress is cut (its cut beat follows the
-samples already delivered), and every queued record is dropped and counted
-in CUT. A record that the resampler has taken but whose start beat it has
+samples already delivered), and every queued record is dropped. The cut burst and
+each dropped record count in CUT and raise the CUT cause. A record that the resampler has taken but whose start beat it has
 not yet passed on is dropped without output and counted in CUT. A burst whose
 last sample has already been passed on to the output is complete and is not
 cut. A pairing in progress when ENABLE is cleared is abandoned
@@ -455,7 +459,8 @@ Errors and corner cases
    * - queued record whose first needed sample is overwritten when it reaches
        the head
      - dropped without output, CUT counted, CUT cause
-   * - resampler needs a sample already overwritten
+   * - resampler needs a sample already overwritten (the oldest sample
+       :math:`i - T/2 + 1` of its next output fails the ring rule)
      - burst cut (cut beat), CUT counted, CUT cause
    * - resampler needs a sample not yet written
      - waits

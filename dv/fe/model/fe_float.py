@@ -49,7 +49,6 @@ class FloatRecord:
 
 
 class FloatSync(fm.Sync):
-
     def magnitude(self, value):
         return float(np.hypot(value[0], value[1]))
 
@@ -59,8 +58,7 @@ class FloatSync(fm.Sync):
     def make_record(self, first, second, format_class, settings, count):
         spacing = settings.format_d[format_class]
         first_refined = first.time + parabola(first.magnitudes)
-        second_refined = first_refined + fm.sdiff32(second.time, first.time) + (
-            parabola(second.magnitudes))
+        second_refined = first.time + fm.sdiff32(second.time, first.time) + parabola(second.magnitudes)
         delta = second_refined - first_refined
         step = delta / spacing
         scale = spacing / delta - 1
@@ -110,7 +108,6 @@ def output(record, baseband, ideal=False):
 
 
 class FloatChain:
-
     def __init__(self, replica, settings=None, replica_k=None):
         self.replica = np.asarray(replica, dtype=np.complex128)
         self.settings = settings.copy() if settings is not None else fm.Settings()

@@ -369,7 +369,6 @@ def record_arithmetic(first, second, format_class, settings):
 
 
 class Sync:
-
     def __init__(self, settings=None, occupancy=None, listener=None):
         self.settings = settings if settings is not None else Settings()
         self.occupancy = occupancy if occupancy is not None else (lambda count: 0)
@@ -707,7 +706,6 @@ class SampleStore:
 # before beat m enters the block. Dropped beats are lost in the input FIFO. m_bb is
 # ready except in the stall windows, given as [first beat, end beat) ranges.
 class FeModel:
-
     def __init__(self, stalls=(), pop_at_start=True):
         self.stalls = list(stalls)
         self.pop_at_start = pop_at_start
@@ -751,7 +749,9 @@ class FeModel:
 
     def _event(self, kind, payload=None, index=None):
         # logged at the beat that completed the baseband sample of the event, where there is one
-        beat = int(self.store.beats[index]) if index is not None and 0 <= index < self.store.size else self.beat
+        beat = self.beat
+        if index is not None and 0 <= index < self.store.size:
+            beat = int(self.store.beats[index])
         self.log.append((kind, beat, payload))
         cause = {"sync": "SYNC", "unpaired": "UNPAIRED", "busy": "BUSY", "cut": "CUT",
                  "drop": "CUT", "disable_drop": "CUT", "overrun": "OVERRUN"}.get(kind)

@@ -10,9 +10,8 @@ CARRIER = 24000.0
 DECIMATION = 4
 CARRIER_WORD = 0x40000000
 
-# baseband count of an instant given in input samples, through the symmetric 48-tap filter
+# group delay of the symmetric 48-tap filter, in input samples
 FILTER_DELAY = 23.5
-COUNT_OFFSET = (FILTER_DELAY - (DECIMATION - 1)) / DECIMATION
 
 SYMBOL_SAMPLES = 2
 ROLLOFF = 0.25
@@ -45,7 +44,7 @@ FORMATS = (
 )
 
 
-def chirps_ahead(fmt, replica_length, gap=64):
+def chirps_ahead(fmt, gap=64):
     return Format(fmt.spacing, fmt.spacing + gap, fmt.length)
 
 
@@ -60,7 +59,6 @@ def short_formats(replica_length=128, offset=24):
 # transmitter
 
 class Chirp:
-
     def __init__(self, length=1024, low=-8000.0, high=8000.0, carrier=CARRIER, taper=TAPER):
         self.length = length
         self.low = low
@@ -80,7 +78,8 @@ class Chirp:
         time = np.asarray(time, dtype=np.float64)
         inside = (time >= 0) & (time < self.duration)
         clipped = np.clip(time, 0.0, self.duration)
-        phase = -2 * np.pi / self.k * np.log1p(-self.k * self.f0 * clipped) - 2 * np.pi * self.carrier * clipped
+        sweep = -2 * np.pi / self.k * np.log1p(-self.k * self.f0 * clipped)
+        phase = sweep - 2 * np.pi * self.carrier * clipped
         return np.where(inside, self.window(clipped) * np.exp(1j * phase), 0.0)
 
     def window(self, time):
@@ -116,7 +115,6 @@ def rrc(time, rolloff=ROLLOFF):
 
 
 class Burst:
-
     def __init__(self, fmt=DEFAULT_FORMAT, chirp=None, seed=0, phase=None):
         self.fmt = fmt
         self.chirp = chirp if chirp is not None else Chirp()
@@ -200,14 +198,14 @@ def render(placement, samples):
     out = np.zeros(samples, dtype=np.float64)
     burst = placement.burst
     for path in placement.paths:
-        first = int(np.floor(placement.at + path.delay * DECIMATION + burst.begin * INPUT_RATE / (1 + placement.scale))) - 64
-        last = int(np.ceil(placement.at + path.delay * DECIMATION + burst.duration * INPUT_RATE / (1 + placement.scale))) + 64
-        first = max(first, 0)
-        last = min(last, samples)
+        origin = placement.at + path.delay * DECIMATION
+        stretch = INPUT_RATE / (1 + placement.scale)
+        first = max(int(np.floor(origin + burst.begin * stretch)) - 64, 0)
+        last = min(int(np.ceil(origin + burst.duration * stretch)) + 64, samples)
         if last <= first:
             continue
         index = np.arange(first, last, dtype=np.float64)
-        transmit = (1 + placement.scale) * (index - placement.at - path.delay * DECIMATION) / INPUT_RATE
+        transmit = (index - origin) / stretch
         carrier = np.exp(1j * (2 * np.pi * CARRIER * transmit + burst.phase))
         out[first:last] += path.gain * np.sqrt(2) * np.real(burst(transmit) * carrier)
     return out
@@ -277,7 +275,7 @@ def burst_stream(scale=0.0, snr_db=None, paths=None, fmt=DEFAULT_FORMAT, layout=
                  replica_length=1024, seed=0, lead=None, tail=None, count_base=0, click_rate=0.0):
     chirp = Chirp(replica_length)
     if layout == "ahead":
-        fmt = chirps_ahead(fmt, replica_length)
+        fmt = chirps_ahead(fmt)
     burst = Burst(fmt, chirp, seed=seed)
     lead = (replica_length + 256) * DECIMATION if lead is None else lead
     extent = (burst.duration - burst.begin) * INPUT_RATE * (1 + 0.01)
