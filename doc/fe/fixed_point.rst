@@ -44,9 +44,9 @@ Serial divider
 --------------
 
 Every division is an unsigned restoring division of a numerator of at most 60
-bits by a divisor of at most 32 bits, giving :math:`\lfloor n / d \rfloor`,
-one quotient bit a cycle. It finishes exactly 61 cycles after its start. A
-zero divisor gives all ones, and no use below can produce one.
+bits by a divisor of at most 32 bits, giving :math:`\lfloor n / d \rfloor`. It
+finishes exactly 61 cycles after its start. A zero divisor gives all ones, and
+no use below can produce one.
 
 Down-conversion (ddc)
 ---------------------

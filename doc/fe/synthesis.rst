@@ -17,13 +17,12 @@ one clock ``clk`` of 10.417 ns, 0.20 ns setup and 0.05 ns hold uncertainty,
 inputs and 10 fF on the outputs. There are no timing exceptions.
 
 ``make synth-fe`` fails when the setup slack of the layout estimate or of the
-netlist timing report is negative. At this revision it fails on the netlist
-report, as given below.
+netlist timing report is negative. At this revision both are met.
 
 Results
 -------
 
-The figures below were measured by ``make synth-fe``.
+The figures below were measured by ``make synth-fe`` at the default effort.
 
 .. list-table:: Front end at the slow corner
    :header-rows: 1
@@ -31,23 +30,23 @@ The figures below were measured by ``make synth-fe``.
    * - Figure
      - Value
    * - cells (macros included)
-     - 81,470
+     - 85,635
    * - registers
-     - 13,766
+     - 14,841
    * - area
-     - 2.43 mm² (macros 1.14 mm²)
+     - 2.51 mm² (macros 1.14 mm²)
    * - worst setup slack, layout estimate
-     - +0.49 ns (``paddr`` to ``pslverr``)
+     - +0.46 ns (``paddr`` to ``pslverr``)
    * - worst setup slack, netlist timing report
-     - −0.58 ns
+     - +0.31 ns
    * - total negative slack, netlist timing report
-     - −2.87 ns
+     - 0
    * - timed endpoints
-     - 14,175
+     - 15,250
    * - endpoints with negative slack
-     - 21
+     - 0
    * - endpoints with less than +0.3 ns
-     - 72
+     - 0
 
 .. list-table:: Area and slack by unit
    :header-rows: 1
@@ -57,52 +56,44 @@ The figures below were measured by ``make synth-fe``.
      - Cells
      - Area (µm²)
      - Worst slack (ns)
-     - Endpoints below zero
    * - ddc
      - ``enm_fe_ddc``
-     - 12,532
-     - 205,084
-     - −0.00
-     - 1
+     - 12,876
+     - 211,690
+     - +0.45
    * - ring
      - ``enm_fe_ring``
-     - 1,284
-     - 1,086,914
-     - +2.01
-     - 0
+     - 1,271
+     - 1,086,703
+     - +1.85
    * - corr
      - ``enm_fe_corr``
-     - 12,207
-     - 250,869
-     - −0.38
-     - 11
+     - 13,111
+     - 274,225
+     - +0.36
    * - sync
      - ``enm_fe_sync``
-     - 33,332
-     - 563,375
-     - −0.10
-     - 2
+     - 34,583
+     - 582,877
+     - +0.31
    * - resamp
      - ``enm_fe_resamp``
-     - 15,196
-     - 216,290
-     - −0.58
-     - 6
+     - 16,772
+     - 243,347
+     - +0.47
    * - out
      - ``enm_fe_out``
-     - 3,358
-     - 50,928
-     - −0.08
-     - 1
+     - 3,520
+     - 54,465
+     - +0.72
    * - control
      - ``enm_fe_control``
-     - 3,535
-     - 58,740
-     - +1.02
-     - 0
+     - 3,480
+     - 57,678
+     - +0.85
 
 The worst slack of a unit is that of the paths that end in it. Output ports
-have at least +0.53 ns in the netlist report, and the top level adds 26 cells.
+have at least +0.47 ns in the netlist report, and the top level adds 22 cells.
 
 .. list-table:: SRAM macros
    :header-rows: 1
@@ -130,38 +121,47 @@ have at least +0.53 ns in the netlist report, and the top level adds 26 cells.
      - Start
      - End
      - Logic between
-   * - −0.58
-     - ``u_resamp/u_farrow.horner_mu[10]``
-     - ``u_resamp/u_farrow.g_horner[1].low_hi_q[23]``
-     - one 16 x 8 unsigned product of a Horner step
-   * - −0.38
-     - ``u_corr/u_metric.metric[1]``
-     - ``u_corr/u_metric.metric[35]``
-     - 36-bit accumulation of the metric
-   * - −0.10
-     - ``u_sync/u_calc.u_mul.sum_q[1]``
-     - ``u_sync/u_calc.u_mul.product[56]``
-     - 60-bit negation of the serial product
-   * - −0.08
-     - ``u_out/u_rotator.z_q[31]``
-     - ``u_out/u_rotator.z_q[31]``
-     - one 32-bit angle iteration of the CORDIC
-   * - −0.00
-     - ``u_ddc/fifo_count[2]``
-     - ``u_ddc/u_mixer.z_q[31]``
-     - FIFO pop and the CORDIC's half-turn fold at its start
-   * - +1.02
-     - ``paddr[4]``
-     - ``u_control/rep_count_q[10]``
+   * - +0.31
+     - ``u_sync/u_hist.index[1]``
+     - ``u_sync/u_hist.distance[31]``
+     - entry select and the pairing difference in halves
+   * - +0.36
+     - ``u_corr/u_mac.prod_iq_q[1]``
+     - ``u_corr/u_mac.term_q_q[23]``
+     - 25-bit difference of two products
+   * - +0.45
+     - ``u_ddc/u_mixer.x_q[14]``
+     - ``u_ddc/u_mixer.y_q[19]``
+     - one 20-bit iteration of the CORDIC
+   * - +0.47
+     - ``u_sync/u_queue.slots[0][180]``
+     - ``u_resamp/win_next[31]``
+     - record start less 4 into the window count
+   * - +0.72
+     - ``u_out/u_rotator.iter_q[3]``
+     - ``u_out/u_rotator.step_negated_q[27]``
+     - angle table read
+   * - +0.85
+     - ``paddr[10]``
+     - ``u_control/counter_q[20]``
      - APB decode
-   * - +2.01
-     - ``u_resamp/u_fetch.next_count[14]``
+   * - +1.85
+     - ``u_resamp/u_fetch.next_count[1]``
      - ring macro ``A_WEN``
      - slot arbitration
 
-The other endpoints below zero are of the same kinds: the energy accumulator
-of the correlator (``u_mac.acc_e``), the threshold sum (``u_metric.limit_q``),
-the other Horner products and the serial product's negation.
+Effort
+------
+
+``make synth-fe SYN_EFFORT=high`` on the same RTL also met both figures, with
++0.15 ns in the netlist report (``u_sync/u_calc.state`` to
+``u_sync/u_calc.start_low_q``, the state-decoded operand select ahead of a
+24-bit add), +0.80 ns in the layout estimate and 0.4% more area. Before the
+second round of changes below, the high effort gave −0.64 ns and 17 endpoints
+below zero in the netlist report, against −0.58 ns and 21 endpoints at the
+default effort, and failed on other paths (the tap and metric products rather
+than the wide sums). The higher effort therefore buys layout estimate, not
+netlist report, and the default effort stays.
 
 Changes for timing
 ------------------
@@ -169,10 +169,11 @@ Changes for timing
 The first run of ``make synth-fe`` on the units as written gave −1.00 ns in
 the netlist report, 128 endpoints below zero and −37.3 ns in all, with every
 unit but the ring and control failing. Each path below was pipelined in the
-RTL, keeping every output beat bit-exact, and synthesis was run again after
-each group of changes. The changes added 1,020 registers and 3.1% of area.
+RTL, keeping every output beat bit-exact and the cycle counts of the CORDIC
+(17) and the divider (61), and synthesis was run again after each group of
+changes. The first round added 1,020 registers and 3.1% of area.
 
-.. list-table:: Pipelining
+.. list-table:: First round
    :header-rows: 1
 
    * - Unit
@@ -181,38 +182,33 @@ each group of changes. The changes added 1,020 registers and 3.1% of area.
    * - all CORDICs (``enm_fe_cordic``)
      - iteration count decoded into a barrel shift and an angle table lookup
        ahead of the adders
-     - one-hot shift select and the next table angle held in registers, and
-       both directions formed before the sign selects one, so an iteration is
-       one add and still 17 cycles
+     - one-hot shift select and the next table angle held in registers
    * - ddc
      - FIFO pop logic into the 32-bit NCO subtraction
-     - CARRIER taken at the pop and the phase stepped two cycles later from a
-       difference held in a register
+     - CARRIER taken at the pop and the phase stepped later from a difference
+       held in a register
    * - ddc
      - 16 x 16 filter products, and the first-product select ahead of the
        38-bit accumulators
-     - products formed as two 16 x 8 halves and summed a stage later, and the
+     - products formed from parts and summed a stage later, and the
        accumulators cleared when the result is taken
    * - corr
      - 16 x 16 squares of the window energy
-     - two 16 x 8 halves, summed with the correlation terms, and the energy
-       term added a stage after them
+     - squares from parts, and the energy term added a stage after the
+       correlation terms
    * - corr
      - 18 x 18 metric multiplier, and the digit shift ahead of the 68-bit sum
-     - two 18 x 9 halves, a stage for the sum of the halves and one for the
-       shift, so the schedule grows from 19 to 23 steps
+     - multiplier from parts, a stage for their sum and one for the shift
    * - sync
      - 16 x 16 chunk product, then the chunk shift, the 60-bit accumulation
        and the negation in one stage
-     - two 16 x 8 halves, then a stage each for the sum, the shift, the
-       accumulation and the sign, two cycles more for each multiplication
+     - parts, then a stage each for the sum, the shift and the accumulation
    * - resamp
      - Horner step with a 16 x 16 and a 15 x 17 product, a three-input add and
        a select ahead of the add of the next tap sum
-     - four 16 x 8 products, their sums, the rounding bit and the carry each in
-       a stage of their own, the carry cleared at the end of an output so the
-       take needs no select, and the output rounding and saturation in two
-       stages, so a Horner step takes 6 cycles within the 10 of a tap sum
+     - parts, their sums, the rounding bit and the carry each in a stage of
+       their own, the carry cleared at the end of an output so the take needs
+       no select, and the output rounding and saturation in two stages
    * - resamp
      - 32-bit age subtraction ahead of the readable test of the next window
        sample
@@ -223,32 +219,106 @@ each group of changes. The changes added 1,020 registers and 3.1% of area.
      - phase stepped two cycles after the sample from a sum held in a
        register
 
-After these changes every multiplier of the front end is registered on its
-inputs and its output. No stage forms a product wider than 16 x 16, and only
-the tap products of the interpolator are that wide.
+After the first round the netlist report still showed −0.58 ns, −2.87 ns in
+all and 21 endpoints below zero, while the layout estimate met with
++0.49 ns. Synthesis builds every operation in the smallest form that meets
+its own layout estimate, which for a 16 x 8 product or an add of 32 bits or
+more is a ripple structure that the netlist report, with wire loads by
+fan-out, finds 1 to 2 ns slower. Splitting an operation by hand inside one
+cycle is not reliable, because synthesis may join the halves again (it
+rebuilt a carry-select divider step and an incrementer with a hand-made carry
+as one chain each). The second round therefore puts a register into every
+such operation, or takes its result from registers formed in earlier cycles
+where the cycle budget of the unit allows it.
 
-Open timing
------------
+.. list-table:: Second round
+   :header-rows: 1
 
-The 21 endpoints still below zero in the netlist timing report each hold a
-single operation between registers, a 16 x 8 product or one wide add, and the
-layout estimate gives every register-to-register path of the front end more
-than +1.3 ns. Synthesis spends the time that its layout estimate leaves for
-area, so these operations come out as ripple structures, and the netlist
-report, which takes wire loads by fan-out, finds them about 2 ns slower than
-the estimate. The paths that fail move between builds as the RTL changes
-elsewhere. A build aimed at 80% of the period (``make synth-fe
-SYN_PERIOD_SHARE=0.8 SYN_REPORT_ONLY=1``) left 23 endpoints below zero and
-−0.64 ns, so the share stays at 0.85. Shares of 0.75 and 0.65 were built as
-0.8. Splitting these operations further would leave stages of 8 x 8 products
-and 16-bit adds, and the divider's and the CORDICs' cycle counts of the
-specification leave their single add a cycle. The netlist report is therefore
-not met at this revision.
+   * - Unit
+     - Path before
+     - Change
+   * - all CORDICs
+     - 32-bit angle add and the sign that selects the next direction in one
+       cycle, and one shift select driving both shifters
+     - angle held as two 16-bit halves with the carry between them
+       registered, its sign registered beside it (a compare resolves the
+       pending carry), and one shift select register for each shifter
+   * - divider (``enm_fe_divider``)
+     - 33-bit trial subtraction ahead of the remainder select, one quotient
+       bit a cycle
+     - restoring steps in radix 4 of two cycles each, the low halves of the
+       three trial subtractions in the first cycle and the high halves with
+       the choice in the second, still 61 cycles
+   * - all multipliers
+     - 16 x 8 parts (corr, ddc, sync, resamp) and 18 x 9 halves (corr
+       metric)
+     - 8 x 8 quarters (9 x 9 in the metric unit), the outer two placed side
+       by side and the inner two added when they are joined
+   * - ddc
+     - 38-bit accumulators, and the rounding add ahead of the saturation
+     - accumulators in halves with the carry registered and the result taken
+       a cycle later, cleared to the rounding half :math:`2^{14}`
+   * - ddc
+     - 32-bit NCO subtraction
+     - difference in halves over two cycles, phase stepped three cycles after
+       the pop
+   * - ddc
+     - 32-bit sample count step
+     - count stepped in halves with its upper half plus one registered
+   * - corr
+     - 35- and 42-bit accumulations, 32-bit energy term
+     - energy term as two 17-bit half sums, accumulators in halves with the
+       carry registered, terms zero between samples so that no select
+       precedes the accumulators, ``done`` one cycle later
+   * - corr metric
+     - 36-, 52- and 68-bit accumulations behind the target select
+     - product routed to its target in a registered stage, accumulators
+       (``enm_fe_corr_acc``) of 18-bit segments with registered carries, scale
+       products issued first, schedule of 24 steps instead of 23
+   * - sync
+     - 60-bit accumulation and negation
+     - sum in three 20-bit segments with registered carries, started at −1
+       and inverted for a negative product
+   * - sync
+     - 48-bit start position sum
+     - 24-bit halves with the carry registered
+   * - sync
+     - 32-bit add of a refined time
+     - count and count less one in halves, registered in advance
+   * - sync
+     - 32-bit count increment
+     - upper half plus one registered
+   * - resamp
+     - 37-bit tap accumulation
+     - halves with the carry registered
+   * - resamp
+     - 31-bit Horner sum
+     - halves over two cycles, so a Horner step takes 7 cycles
+   * - resamp
+     - output rounding add
+     - rounding added in the low sum of the last Horner step
+   * - resamp
+     - 31-bit fraction sum and 32-bit count steps on the handshake paths
+     - fraction sum in halves registered in advance, window and fetch counts
+       stepped from registered halves
+   * - out
+     - 32-bit phase sum
+     - formed in halves over two cycles
+   * - control
+     - replica load decode through the value checks of every register
+     - replica write decoded from its address, the strobes and ENABLE alone
 
-The worst path of the layout estimate runs from ``paddr`` to ``pslverr``
-through the register decode, at +0.49 ns. The APB read data and error are
-decoded from the address in the access cycle and meet the 30% port budgets in
-the netlist report with +0.53 ns or more.
+The second round added 1,075 registers and 3.2% of area to the 13,766
+registers and 2.43 mm² left by the first. The correlator takes 2 more cycles per
+processed sample, the sync unit 2 more per product, the resampler's Horner
+step 1 more (hidden behind the tap sums) and the ddc 1 more per baseband
+sample. The unit documents give the cycle counts.
+
+The closest paths of the final build are a pairing difference, a product
+difference, CORDIC iterations and count loads from the record, all between
++0.3 and +0.5 ns. Such paths move by a few tenths of a nanosecond between
+builds as the RTL changes elsewhere, so a later change may bring one of them
+below zero.
 
 Not done
 --------

@@ -75,7 +75,7 @@ Clearing ENABLE returns the correlator to idle in the next cycle from any
 state. The window in work, the pending sample and a result not yet taken by
 the sync unit are dropped, ``metric.valid`` and ``active`` fall in the cycle
 ENABLE is seen clear, and nothing more is emitted. Detection starts
-:math:`R + 7` cycles after ENABLE is first seen set. :math:`R` stays fixed
+:math:`R + 8` cycles after ENABLE is first seen set. :math:`R` stays fixed
 until ENABLE is cleared, and THRESHOLD is read once per processed sample, in
 the cycle the sample is taken from the pending register.
 
@@ -111,6 +111,12 @@ it arrives with the ring data.
 Multiply-accumulate pipeline
 ----------------------------
 
+Every multiplier of the pipeline is 8 x 8 bits. A sample value is split into
+a signed high byte and an unsigned low byte, so each of the four products
+:math:`r x` takes two parts and each square takes three, because
+:math:`x_h^2 \cdot 2^{16}` and :math:`x_l^2` do not overlap and can be
+placed side by side.
+
 .. list-table:: Pipeline
    :header-rows: 1
 
@@ -118,23 +124,46 @@ Multiply-accumulate pipeline
      - Work
    * - operands
      - :math:`x^I, x^Q` (16 bits) and :math:`r^I, r^Q` (8 bits) registered
+   * - parts
+     - :math:`r x_h` and :math:`r x_l` for the four products, :math:`x_h^2`,
+       :math:`x_h x_l` and :math:`x_l^2` for the two squares, 14 parts
+       registered
    * - products
-     - four 8 x 16 products and two 16 x 16 squares, registered
+     - :math:`r x = r x_h \cdot 2^8 + r x_l` (24 bits) and
+       :math:`x^2 = \{x_h^2, x_l^2\} + x_h x_l \cdot 2^9` (32 bits)
    * - terms
-     - :math:`r^I x^I + r^Q x^Q`, :math:`r^I x^Q - r^Q x^I` (25 bits) and
-       :math:`(x^I)^2 + (x^Q)^2` (32 bits)
+     - :math:`r^I x^I + r^Q x^Q`, :math:`r^I x^Q - r^Q x^I` (25 bits), and
+       :math:`(x^I)^2 + (x^Q)^2` as two 17-bit sums of the low and the high
+       16 bits, all zero in a cycle without a sample
    * - accumulate
-     - :math:`c^I, c^Q` (35 bits) and :math:`E_w` (42 bits)
+     - :math:`c^I, c^Q` (35 bits) as an 18-bit low and a 17-bit high part,
+       :math:`E_w` (42 bits) as a 16-bit low and a 26-bit high part
 
-The accumulators are cleared before each window. During the energy
-measurement the replica entry is fed in as the sample and the replica inputs
-are zero, so the energy accumulator gives :math:`E_r`.
+Each accumulator registers the carry out of its low part, and the high part
+adds it in the next cycle together with the next term. The sums have settled
+one cycle after the last term, and ``done`` rises in the cycle after that,
+six cycles after the last sample enters the pipeline. The accumulators are cleared before
+each window. During the energy measurement the replica entry is fed in as
+the sample and the replica inputs are zero, so the energy accumulator gives
+:math:`E_r`.
 
 Metric and threshold
 --------------------
 
-The metric unit runs a fixed schedule of 19 steps with one 18 x 18 unsigned
-multiplier, registered on its inputs and its output, and three accumulators.
+The metric unit runs a fixed schedule of 24 steps with one 18 x 18 unsigned
+multiplier and three accumulators. The multiplier forms four 9 x 9 quarters,
+registered, then in the next stage places the outer two side by side and adds
+the inner two, and in the stage after that shifts both by 18 bits times the
+digit position and hands them to the accumulator of the product's target,
+zero to the others. A product issued in step :math:`s` is accumulated at the
+end of step :math:`s + 4`.
+
+The accumulators (``enm_fe_corr_acc``) are built of 18-bit segments. Each
+segment adds its slices of the two inputs and the 2-bit carry that the
+segment below registered in the previous cycle, so an accumulator of
+:math:`n` segments has settled :math:`n - 1` cycles after its last product:
+:math:`M` (36 bits) after one cycle, the 52-bit sum after two and the
+68-bit sum after three.
 
 .. list-table:: Schedule
    :header-rows: 1
@@ -145,34 +174,37 @@ multiplier, registered on its inputs and its output, and three accumulators.
      - :math:`c + 2^{15}` for I and Q, :math:`E_w` captured
    * - 1
      - shift by 16 and saturation to 18 bits, giving :math:`C^I, C^Q`
-   * - 2
-     - magnitudes :math:`|C^I|, |C^Q|`
-   * - 3, 4
-     - :math:`|C^I|^2` and :math:`|C^Q|^2` into :math:`M`
-   * - 5 to 10
+   * - 1 to 6
      - the six partial products of :math:`E_r` (two 18-bit digits) and
        :math:`E_w` (three 18-bit digits) into a 68-bit sum
-   * - 13, 14
+   * - 2
+     - magnitudes :math:`|C^I|, |C^Q|`
+   * - 7, 8
+     - :math:`|C^I|^2` and :math:`|C^Q|^2` into :math:`M`
+   * - 14, 15
      - THRESHOLD times the two digits of
        :math:`\lfloor E_r E_w / 2^{32} \rfloor` into a 52-bit sum
-   * - 17
+   * - 22
      - :math:`M \cdot 2^{16}` compared with that sum, giving the flag
+   * - 23
+     - ``done``
 
-A product issued in step :math:`s` is accumulated at the end of step
-:math:`s + 2`, which is why steps 11, 12, 15 and 16 issue nothing.
+The scale products are issued first, because the threshold products read
+their sum. That sum and :math:`M` have settled at the start of step 14, and
+the 52-bit sum at the start of step 22. The other steps issue nothing.
 
 Timing
 ------
 
-Counted from the cycle a pending sample is taken, the result enters the
-output register after :math:`2W + 30` or :math:`2W + 31` cycles (the extra
-cycle aligns the first request with a correlator slot), which is :math:`R +
-30` to :math:`R + 33` cycles. A new sample can be taken in the next cycle, so
-back-to-back samples are processed every :math:`R + 31` to :math:`R + 34`
-cycles, 1,058 at most for :math:`R = 1024` against the 3,840 cycles of the
-input rate. With the correlator idle, a sample's result is valid
-:math:`R + 33` to :math:`R + 36` cycles after the ring accepted it, and the
-sync unit's ready can only add to this.
+The figures below follow from the pipeline and the schedule. Counted from the
+cycle a pending sample is taken, the result enters the output register after
+:math:`2W + 37` or :math:`2W + 38` cycles (the extra cycle aligns the first
+request with a correlator slot), which is :math:`R + 37` to :math:`R + 40`
+cycles. A new sample can be taken in the next cycle, so back-to-back samples
+are processed every :math:`R + 38` to :math:`R + 41` cycles, 1,065 at most
+for :math:`R = 1024` against the 3,840 cycles of the input rate. With the
+correlator idle, a sample's result is valid :math:`R + 39` to :math:`R + 42`
+cycles after its write pulse, and the sync unit's ready can only add to this.
 
 Reset
 -----

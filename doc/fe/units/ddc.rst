@@ -46,8 +46,9 @@ Datapath
    * - input FIFO
      - four entries of 16 bits, written in the cycle a beat arrives
    * - NCO
-     - holds the negated phase :math:`-\phi_m`, and subtracts CARRIER when a
-       sample leaves the FIFO
+     - holds the negated phase :math:`-\phi_m`. CARRIER is registered when a
+       sample leaves the FIFO, the difference is formed in 16-bit halves over
+       the next two cycles, and the phase steps three cycles after the pop.
    * - mixer
      - ``enm_fe_cordic`` in rotation mode (W = 18) on :math:`(4 x_m, 0)`,
        started in the cycle the sample leaves the FIFO
@@ -58,12 +59,18 @@ Datapath
      - one delay line entry of each rail and the tap's coefficient,
        registered as the multiplier inputs
    * - multiply
-     - two 16 x 16 multipliers, one a rail, with registered products
+     - the sample and the coefficient split into a signed high and an
+       unsigned low byte, four 8 x 8 quarters per rail, registered
+   * - product
+     - the outer quarters side by side plus the two inner ones, 32 bits per
+       rail, registered
    * - accumulate
-     - two 38-bit accumulators, loaded by the first product of a pass
+     - two 38-bit accumulators, each a 19-bit low and a 19-bit high half with
+       the carry between them registered, cleared to :math:`2^{14}` when the
+       result is taken
    * - output
-     - rounding by :math:`2^{14}`, shift by 15 and saturation to 16 bits,
-       then the output register and its count
+     - shift by 15 and saturation to 16 bits, then the output register and
+       its count
 
 The delay line is 48 entries of two 16-bit values in flops (1,536 bits) and is
 cleared by reset. It shifts only when a new mixer output arrives, so a filter
@@ -71,10 +78,13 @@ pass reads the 48 newest values through a 48-way select driven by the tap
 counter. The NCO keeps the negated phase so that the CORDIC's angle input
 comes straight from a register.
 
-Every path holds at most one multiply or one wide add. The 38-bit
-accumulator range covers any filter (48 products of 32 bits), and the output
-saturation tests the top bits of the shifted sum instead of comparing, so the
-output stage holds one adder.
+No path holds more than one 8 x 8 multiply or one add, and the widest add is
+the three-input join of the quarters over 24 bits. The high half of an
+accumulator takes the last carry one cycle after the last product, so the
+result is taken two cycles after it. The 38-bit accumulator range covers any
+filter (48 products of 32 bits). Because the accumulators start from the
+rounding half :math:`2^{14}`, and the output saturation tests the top bits of
+the shifted sum instead of comparing, the output stage holds no adder.
 
 Cycle counts
 ------------
@@ -86,8 +96,10 @@ The counts below are from the cycle in which a sample leaves the FIFO.
 
    * - Event
      - Cycle
-   * - sample leaves the FIFO, CORDIC start, NCO update
+   * - sample leaves the FIFO, CORDIC start, CARRIER registered
      - 0
+   * - NCO phase stepped
+     - 3
    * - CORDIC done, delay line write
      - 17
    * - next sample may leave the FIFO, when no pass starts
@@ -95,13 +107,13 @@ The counts below are from the cycle in which a sample leaves the FIFO.
    * - filter pass, one tap a cycle on both rails
      - 19 to 66
    * - ``bb.valid`` rises with the baseband sample
-     - 71
+     - 72
 
 A beat that finds the FIFO empty and the unit idle leaves the FIFO in the
 next cycle. With a full FIFO and ``bb.ready`` high, a baseband sample takes
-126 cycles (three samples of 18 cycles and one of 71, plus the cycle in which
+127 cycles (three samples of 18 cycles and one of 72, plus the cycle in which
 the output empties), well inside the 3,840 cycles of four input samples at
-the design rate.
+the design rate. These counts follow from the pipeline.
 
 Input FIFO and OVERRUN
 ----------------------
@@ -123,7 +135,9 @@ ends, and the counter then advances by one. A ``ctrl.count_load`` pulse
 writes ``ctrl.count_value`` into the counter. A load in the same cycle as the
 end of a pass leaves that sample with the old count and applies to the sample
 after it. A sample already waiting on the output keeps its count. The count
-starts at 0 after reset and wraps modulo :math:`2^{32}`.
+starts at 0 after reset and wraps modulo :math:`2^{32}`. It is kept as two
+16-bit halves, with the upper half plus one registered beside it, so a step
+adds 16 bits.
 
 Design tables
 -------------

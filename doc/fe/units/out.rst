@@ -55,12 +55,16 @@ Rotation
 
 A sample beat starts the rotator in the cycle it is accepted, with
 :math:`(4 v^I, 4 v^Q)` (18 bits) and the angle :math:`\theta`, and
-:math:`\theta` then advances by the record's ``rot_inc``. The rotator finishes
-17 cycles later, and its result stays in its registers until the output
-register is free. Each output is rounded to
-:math:`\mathrm{sat}((o + 2) \ggg 2, 16)` as it is loaded, and the beat carries
-Q in bits 31:16 and I in 15:0, with ``tlast`` on the sample that had
-``samp.last``.
+:math:`\theta` advances by the record's ``rot_inc`` two cycles later, which
+keeps the handshake off the adder. The sum :math:`\theta` plus ``rot_inc`` is
+formed in 16-bit halves in the two cycles after :math:`\theta` or ``rot_inc``
+changes. It has settled in time, because the start beat sets both at least
+two cycles before the first sample steps :math:`\theta`, and the next sample
+waits for the rotator. The rotator finishes 17 cycles after its start, and
+its result stays in its registers until the output register is free. Each
+output is rounded to :math:`\mathrm{sat}((o + 2) \ggg 2, 16)` as it is
+loaded, and the beat carries Q in bits 31:16 and I in 15:0, with ``tlast`` on
+the sample that had ``samp.last``.
 
 One sample is in the rotator or waiting for the output register at a time,
 so the unit accepts a sample every 18 cycles while ``m_bb`` is ready. This is

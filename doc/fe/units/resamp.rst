@@ -85,7 +85,10 @@ bits 29:14 of the fraction, and ``step`` is added to the fraction. The integer
 part of the step and the carry of that sum give the number of samples (0 to 4)
 that must enter the window before output :math:`j + 1` can start. A new
 record sets this number to :math:`T`, so the window is filled from
-:math:`b_0`.
+:math:`b_0`. The sum of fraction and step is formed in halves in the two
+cycles after the fraction changes. It has always settled when it is used,
+because an output starts at least :math:`T` cycles after a record is taken
+and :math:`(Q + 1) T / L` cycles after the previous output.
 
 The window holds :math:`T` samples of 32 bits in flops, with
 :math:`x_0` oldest. A sample enters at the top and the others move down one
@@ -102,7 +105,9 @@ samples, and it keeps at most one read in flight. Because the data returns 3
 cycles after the grant and the next resampler slot is 4 cycles after it, one
 read in flight does not lose a slot. From an even count the word gives both
 samples if the odd one is also written, and only the even one otherwise. From
-an odd count it gives the odd sample.
+an odd count it gives the odd sample. The count one and two ahead is kept in
+registers (the low half plus one and plus two, the high half plus one),
+formed in the cycle after each change, so a grant only selects among them.
 
 With the data already in the ring, a step near 1 needs one new sample per
 output, which is half a word read per output sample, and a burst start needs
@@ -130,8 +135,9 @@ Interpolator
 :math:`w_0` for I and Q in parallel and evaluates the Horner form as the sums
 arrive. The number of tap lanes :math:`L` is 1 when :math:`(Q + 1) T \le 52`
 and 2 otherwise. With the tables of the design script (:math:`T = 10`,
-:math:`Q = 4`) the unit has one lane, so it uses two 16 x 16 multipliers for
-the tap products and four for the Horner products.
+:math:`Q = 4`) the unit has one lane. Every multiplier of the unit is 8 x 8:
+a tap product is formed from four quarters per rail, a Horner product from
+eight.
 
 .. list-table:: Tap-sum pipeline
    :header-rows: 1
@@ -139,35 +145,58 @@ the tap products and four for the Horner products.
    * - Stage
      - Work
    * - issue
-     - one :math:`(m, k)` a cycle per lane, :math:`m` from :math:`Q` down to 0;
-       coefficient :math:`C_{m,k}` and window sample :math:`x_k` registered
-   * - multiply
-     - 16 x 16 signed product per rail and lane, registered
+     - one :math:`(m, k)` a cycle per lane, :math:`m` from :math:`Q` down to 0
+   * - operands
+     - coefficient :math:`C_{m,k}` and window sample :math:`x_k` registered
+   * - quarters
+     - both split into a signed high and an unsigned low byte, four 8 x 8
+       quarters per rail and lane, registered
+   * - product
+     - the outer quarters side by side plus the inner two, 32 bits, registered
    * - accumulate
-     - 37-bit sum per rail and lane; lane 0 starts from :math:`2^9`
+     - 37-bit sum per rail and lane, a 19-bit low and an 18-bit high part with
+       the carry between them registered, lane 0 starting from :math:`2^9`
    * - sum
-     - after the last tap of :math:`m`, the lanes are added and shifted right
-       by 10 to give :math:`w_m` (27 bits)
+     - after the last tap of :math:`m`, the high part takes the last carry,
+       the lanes are added and the sum shifted right by 10 gives :math:`w_m`
+       (27 bits)
 
-.. list-table:: Horner step, 3 cycles
+:math:`y` (31 bits) is split at bit 16 into an unsigned low part and a signed
+high part, and each is multiplied by :math:`\mu` from the four 8 x 8 quarters
+of its two bytes and the two bytes of :math:`\mu`. Then
+:math:`(y \mu + 2^{15}) \ggg 16` is the high product plus bits 31:16 of the
+low product plus its bit 15.
+
+.. list-table:: Horner step, 7 cycles
    :header-rows: 1
 
    * - Cycle
      - Work
+   * - sum
+     - low 16 bits of :math:`y = w_m` plus the carry term, with their carry out
+   * - high
+     - high 15 bits of :math:`y` with that carry
    * - multiply
-     - :math:`y` (31 bits) is split at bit 16; the unsigned low part and the
-       signed high part are each multiplied by :math:`\mu`, registered
+     - the eight quarters per rail, registered
+   * - part
+     - the quarters joined into the low and the high product
+   * - round
+     - bits 15:0 of the high product plus bits 31:16 and bit 15 of the low
+       product, 18 bits
    * - add
-     - high product plus bits 31:16 of the low product plus bit 15, which is
-       :math:`(y \mu + 2^{15}) \ggg 16`
-   * - take
-     - :math:`y \leftarrow w_m` plus that sum, when :math:`w_m` is ready
+     - the upper bits of the high product take the top two bits of that sum,
+       which gives the carry term for the next :math:`y`
+   * - wait
+     - until :math:`w_{m-1}` is ready
 
-The first step loads :math:`y = w_Q`. After :math:`w_0` the result
-:math:`\mathrm{sat}((y + 8) \ggg 4, 16)` is registered and written to a
-two-entry output queue. A tap sum takes :math:`T / L \geq 4` cycles and a
-Horner step 3, so every :math:`w_m` is taken in the cycle it is ready and the
-Horner evaluation of one output overlaps the tap sums of the next.
+The first step takes :math:`y = w_Q` with a zero carry term. The last step
+adds the output rounding :math:`2^3` in its round cycle, so the final
+:math:`y` already holds :math:`y + 8` of the specification. It is shifted
+right by 4 in one cycle and saturated to 16 bits in the next, and the result
+is written to a two-entry output queue. A tap sum takes :math:`T / L`
+cycles and a Horner step 7, and the module refuses a shape with
+:math:`T / L < 7`, so every :math:`w_m` is taken in the cycle it is ready and
+the Horner evaluation of one output overlaps the tap sums of the next.
 
 An output starts when the window holds its samples, the previous output has
 finished issuing and fewer than two results are in the interpolator or the
@@ -183,8 +212,9 @@ next output starts. With the data in the ring and the output ready, the
 resampler produces one sample every :math:`(Q + 1) T / L + s` cycles, where
 :math:`s` is the number of samples that enter the window (one for most
 outputs when the step is near 1). This is 51 cycles for most outputs and 52
-when two samples enter, against the budget of 64. The top-level cycle-target
-test (``make test-fe``) measures the figure on the whole block.
+when two samples enter, against the budget of 64. The top-level test
+``target_cycles`` (``make test-fe``) measures the figure on the whole block,
+and at this revision saw at most 52 cycles between output samples.
 
 Cut and end of burst
 --------------------

@@ -15,7 +15,7 @@ record field.
 The unit works on one sample at a time. It takes a sample, updates the open
 cluster and its candidates, completes the cluster when its span has ended,
 ages the history and only then takes the next sample. A completion holds
-``metric.ready`` low for about 450 cycles, so the correlator and the ring
+``metric.ready`` low for about 500 cycles, so the correlator and the ring
 wait behind it. One completion can happen at most every CLUSTER_SPAN samples
 (8 or more), and every sample has 3,840 cycles of budget, so the stall never
 reaches the input FIFO.
@@ -49,7 +49,8 @@ reaches the input FIFO.
      - tolerances and ageing span, reference choice, magnitudes, refinement
        and record arithmetic, with the CORDIC, the divider and the multiplier
    * - ``enm_fe_sync_mul``
-     - serial multiplier of 16 x 16-bit partial products
+     - serial multiplier of 16 x 16-bit partial products, each from four
+       8 x 8 quarters
    * - ``enm_fe_sync_hist``
      - history of 8 entries, pairing scan, storage, ageing
    * - ``enm_fe_sync_queue``
@@ -91,7 +92,7 @@ Completion
 The sequencer in ``enm_fe_sync`` runs the steps below for a completed
 cluster. The first sample after ENABLE is set runs the span step alone.
 
-.. list-table:: Completion steps, cycles as measured
+.. list-table:: Completion steps, cycles seen over the tests of ``make test-fe-sync``
    :header-rows: 1
 
    * - Step
@@ -100,17 +101,17 @@ cluster. The first sample after ENABLE is set runs the span step alone.
    * - span
      - for each class, :math:`\tau_c`, :math:`D_c - \tau_c`, :math:`D_c +
        \tau_c`, and the ageing span :math:`S`
-     - 66
+     - 98
    * - entry
      - REF_RATIO times :math:`M_{max}`, scan of the candidates for the
        reference arrival, three magnitudes by the CORDIC
-     - 65 to 73
+     - 69 to 77
    * - pair
      - history scan from the oldest entry, then pairing or storage
      - 3 to 19
    * - record
      - two refinements, step, :math:`a`, start and rot
-     - up to 284
+     - 234 to 296
    * - push
      - queue or BUSY drop, sequence number
      - 1
@@ -120,10 +121,11 @@ cluster. The first sample after ENABLE is set runs the span step alone.
 
 A cluster with no arrival ends after the span step and is discarded. A
 cluster that pairs with nothing ends after the pair step. The longest sample,
-from its transfer on ``metric`` to the next ``metric.ready``, takes 452 cycles
+from its transfer on ``metric`` to the next ``metric.ready``, takes 500 cycles
 by the step counts above, and the longest one seen in the sync unit testbench
-(make target ``test-fe-sync``) took 443 cycles. A sample without a completion
-takes 9 cycles.
+(make target ``test-fe-sync``, which prints it) took 491 cycles. A sample
+without a completion takes 9 cycles. The step counts were taken by tracing
+the sequencer state in the same tests.
 
 The step counts are fixed except for three. The candidate scan takes one cycle
 per candidate tried, the history scan two cycles per entry, and a refinement
@@ -168,12 +170,23 @@ Record arithmetic
 -----------------
 
 Every division goes through one ``enm_fe_divider`` (61 cycles) and every
-product through ``enm_fe_sync_mul``. The multiplier takes the magnitudes of
-its operands, multiplies 16-bit chunks of them one pair a cycle in a 16 x
-16-bit multiplier registered on its inputs and outputs, adds each partial
-product at its place into a 60-bit accumulator, and negates the sum when the
-operand signs differ. Only the low 60 bits of a product are kept, which
-covers every use.
+product through ``enm_fe_sync_mul``. The divider is a restoring divider in
+radix 4. Each step of two cycles subtracts one, two and three times the
+divisor from the trial value :math:`4r` plus two numerator bits, the low
+halves in the first cycle and the high halves in the second, and keeps the
+largest multiple that fits, so the 60 quotient bits take 60 cycles.
+
+The multiplier takes the magnitudes of its operands and multiplies 16-bit
+chunks of them, one pair a cycle. A pair passes four registered stages: the
+two chunks, their four 8 x 8 quarters, the 32-bit partial product (the outer
+quarters side by side plus the inner two), and the partial product shifted
+to its place. The places are added modulo :math:`2^{60}` into three 20-bit
+segments, each of which takes the carry of the one below a cycle late, so
+the sum settles two cycles after the last partial product. When the operand
+signs differ the sum starts at :math:`-1` and is inverted at the end, since
+:math:`-s = \lnot(s - 1)`, so no adder follows the sum. A product of
+:math:`n` chunk pairs is done :math:`n + 8` cycles after its start. Only the
+low 60 bits of a product are kept, which covers every use.
 
 .. list-table:: Divisions and products of a record
    :header-rows: 1
@@ -200,7 +213,13 @@ covers every use.
 
 The magnitudes come from the shared ``enm_fe_cordic`` in vectoring mode with
 18-bit inputs, one run of 17 cycles each. Every other step adds or compares
-once per cycle, so no path holds more than one multiply or one wide add.
+once per cycle, so no path holds more than one multiply or one wide add. The
+wide adds are split. The start position is summed in 24-bit halves with the
+carry registered, and the last carry is taken in the cycle that starts the
+product for rot. A refined time :math:`T = t \cdot 2^{16} + f` takes
+:math:`t - 1` for a negative :math:`f` from halves registered when the
+refinement starts. The pairing difference is formed in 16-bit halves, the
+upper one for both borrows.
 
 Record queue
 ------------

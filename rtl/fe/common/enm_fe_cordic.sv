@@ -20,13 +20,22 @@ module enm_fe_cordic
   localparam int unsigned WideW = DataW + 2;
   localparam int unsigned IterW = $clog2(CordicIters + 1);
 
+  localparam int unsigned HalfW = PhaseW / 2;
+
   logic signed [WideW-1:0] x_q;
   logic signed [WideW-1:0] y_q;
-  logic signed [PhaseW-1:0] z_q;
+  logic [HalfW-1:0] z_low_q;
+  logic [HalfW-1:0] z_high_q;
+  logic z_carry_q;
   logic [IterW-1:0] iter_q;
-  logic [CordicIters-1:0] shift_sel_q;
   logic [PhaseW-1:0] step_angle_q;
+  logic [PhaseW-1:0] step_negated_q;
   logic run_q;
+
+  // The one-hot shift select is held twice, one copy for each shifter, kept apart by the
+  // attribute so that each select bit drives only one word.
+  (* keep *) logic [CordicIters-1:0] x_sel_q;
+  (* keep *) logic [CordicIters-1:0] y_sel_q;
 
   logic signed [WideW-1:0] x_load;
   logic signed [WideW-1:0] y_load;
@@ -54,8 +63,10 @@ module enm_fe_cordic
     x_shift = '0;
     y_shift = '0;
     for (int unsigned i = 0; i < CordicIters; i++) begin
-      if (shift_sel_q[i]) begin
+      if (x_sel_q[i]) begin
         x_shift = x_shift | (x_q >>> i);
+      end
+      if (y_sel_q[i]) begin
         y_shift = y_shift | (y_q >>> i);
       end
     end
@@ -65,18 +76,38 @@ module enm_fe_cordic
 
   always_ff @(posedge clk) begin
     if (start) begin
-      shift_sel_q  <= CordicIters'(1);
-      step_angle_q <= enm_fe_tables_pkg::CordicAtan[0];
+      x_sel_q        <= CordicIters'(1);
+      y_sel_q        <= CordicIters'(1);
+      step_angle_q   <= enm_fe_tables_pkg::CordicAtan[0];
+      step_negated_q <= -enm_fe_tables_pkg::CordicAtan[0];
     end else if (run_q) begin
-      shift_sel_q  <= shift_sel_q << 1;
-      step_angle_q <= enm_fe_tables_pkg::CordicAtan[next_iter];
+      x_sel_q        <= x_sel_q << 1;
+      y_sel_q        <= y_sel_q << 1;
+      step_angle_q   <= enm_fe_tables_pkg::CordicAtan[next_iter];
+      step_negated_q <= -enm_fe_tables_pkg::CordicAtan[next_iter];
     end
   end
+
+  // z is held as two halves and the carry between them, so an iteration adds 16 bits. Its
+  // sign is registered with it, taking the pending carry into account with a compare, so the
+  // direction of the next iteration comes from a register.
+  logic [  HalfW:0] z_low_sum;
+  logic [HalfW-1:0] z_high_sum;
 
   if (Vectoring) begin : g_dir_vector
     assign turn_up = y_q[WideW-1];
   end else begin : g_dir_rotate
-    assign turn_up = !z_q[PhaseW-1];
+    logic z_negative_q;
+
+    always_ff @(posedge clk) begin
+      if (start) begin
+        z_negative_q <= z_load[PhaseW-1];
+      end else if (run_q) begin
+        z_negative_q <= z_high_sum[HalfW-1] ^ (z_low_sum[HalfW] && (&z_high_sum[HalfW-2:0]));
+      end
+    end
+
+    assign turn_up = !z_negative_q;
   end
 
   always_ff @(posedge clk) begin
@@ -95,29 +126,33 @@ module enm_fe_cordic
   end
 
   // datapath, both directions formed and the sign choosing between them last
-  logic signed [ WideW-1:0] x_up;
-  logic signed [ WideW-1:0] x_down;
-  logic signed [ WideW-1:0] y_up;
-  logic signed [ WideW-1:0] y_down;
-  logic signed [PhaseW-1:0] z_up;
-  logic signed [PhaseW-1:0] z_down;
+  logic signed [WideW-1:0] x_up;
+  logic signed [WideW-1:0] x_down;
+  logic signed [WideW-1:0] y_up;
+  logic signed [WideW-1:0] y_down;
+  logic [PhaseW-1:0] z_addend;
 
-  assign x_up   = x_q - y_shift;
-  assign y_up   = y_q + x_shift;
-  assign z_up   = z_q - $signed(step_angle_q);
+  assign x_up = x_q - y_shift;
+  assign y_up = y_q + x_shift;
   assign x_down = x_q + y_shift;
   assign y_down = y_q - x_shift;
-  assign z_down = z_q + $signed(step_angle_q);
+  assign z_addend = turn_up ? step_negated_q : step_angle_q;
+  assign z_low_sum = {1'b0, z_low_q} + {1'b0, z_addend[HalfW-1:0]};
+  assign z_high_sum = z_high_q + z_addend[PhaseW-1:HalfW] + HalfW'(z_carry_q);
 
   always_ff @(posedge clk) begin
     if (start) begin
       x_q <= x_load;
       y_q <= y_load;
-      z_q <= z_load;
+      z_low_q <= z_load[HalfW-1:0];
+      z_high_q <= z_load[PhaseW-1:HalfW];
+      z_carry_q <= 1'b0;
     end else if (run_q) begin
       x_q <= turn_up ? x_up : x_down;
       y_q <= turn_up ? y_up : y_down;
-      z_q <= turn_up ? z_up : z_down;
+      z_low_q <= z_low_sum[HalfW-1:0];
+      z_high_q <= z_high_sum;
+      z_carry_q <= z_low_sum[HalfW];
     end
   end
 

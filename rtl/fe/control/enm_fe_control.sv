@@ -253,8 +253,9 @@ module enm_fe_control
     end
   end
 
-  // replica load port; an entry with no strobe on its two bytes is not written
-  assign rep_write = write_ok && hit_rep_data && (pstrb[1:0] != 2'b00);
+  // Replica load port; an entry with no strobe on its two bytes is not written. The only
+  // check on this address is ENABLE, so the write is decoded here without the value checks.
+  assign rep_write = wr_access && hit_rep_data && !enable_q && (pstrb[1:0] != 2'b00);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

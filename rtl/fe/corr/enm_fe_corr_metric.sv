@@ -33,8 +33,8 @@ module enm_fe_corr_metric
   localparam logic [ScheduleW-1:0] StepRound = 5'd0;
   localparam logic [ScheduleW-1:0] StepSaturate = 5'd1;
   localparam logic [ScheduleW-1:0] StepAbs = 5'd2;
-  localparam logic [ScheduleW-1:0] StepCompare = 5'd21;
-  localparam logic [ScheduleW-1:0] StepLast = 5'd22;
+  localparam logic [ScheduleW-1:0] StepCompare = 5'd22;
+  localparam logic [ScheduleW-1:0] StepLast = 5'd23;
 
   typedef enum logic [1:0] {
     TargetNone   = 2'd0,
@@ -101,16 +101,21 @@ module enm_fe_corr_metric
     end
   end
 
-  // operand issue, one product a cycle
-  logic [ScaleW-1:0] scale_q;
+  // operand issue, one product a cycle, the scale products first because the limit reads them
   logic [ScaledW-1:0] scaled;
+  logic [LimitW-1:0] limit;
   logic issue;
   logic [OperandW-1:0] operand_a;
   logic [OperandW-1:0] operand_b;
   target_e issue_target;
   logic [1:0] issue_shift;
 
-  assign scaled = scale_q[ScaleW-1:32];
+  // only the bits from 32 up scale the threshold
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ScaleW-1:0] scale;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign scaled = scale[ScaleW-1:32];
 
   always_comb begin
     issue = run_q;
@@ -119,46 +124,46 @@ module enm_fe_corr_metric
     operand_a = rep_energy[OperandW-1:0];
     operand_b = energy[OperandW-1:0];
     case (step_q)
-      5'd3: begin
-        issue_target = TargetMetric;
-        operand_a = abs_i_q;
-        operand_b = abs_i_q;
+      5'd1: begin
       end
-      5'd4: begin
-        issue_target = TargetMetric;
-        operand_a = abs_q_q;
-        operand_b = abs_q_q;
-      end
-      5'd5: begin
-      end
-      5'd6: begin
+      5'd2: begin
         operand_b   = energy[2*OperandW-1:OperandW];
         issue_shift = 2'd1;
       end
-      5'd7: begin
+      5'd3: begin
         operand_b   = OperandW'(energy[EnergyW-1:2*OperandW]);
         issue_shift = 2'd2;
       end
-      5'd8: begin
+      5'd4: begin
         operand_a   = OperandW'(rep_energy[RepEnergyW-1:OperandW]);
         issue_shift = 2'd1;
       end
-      5'd9: begin
+      5'd5: begin
         operand_a   = OperandW'(rep_energy[RepEnergyW-1:OperandW]);
         operand_b   = energy[2*OperandW-1:OperandW];
         issue_shift = 2'd2;
       end
-      5'd10: begin
+      5'd6: begin
         operand_a   = OperandW'(rep_energy[RepEnergyW-1:OperandW]);
         operand_b   = OperandW'(energy[EnergyW-1:2*OperandW]);
         issue_shift = 2'd3;
       end
-      5'd15: begin
+      5'd7: begin
+        issue_target = TargetMetric;
+        operand_a = abs_i_q;
+        operand_b = abs_i_q;
+      end
+      5'd8: begin
+        issue_target = TargetMetric;
+        operand_a = abs_q_q;
+        operand_b = abs_q_q;
+      end
+      5'd14: begin
         issue_target = TargetLimit;
         operand_a = OperandW'(threshold);
         operand_b = scaled[OperandW-1:0];
       end
-      5'd16: begin
+      5'd15: begin
         issue_target = TargetLimit;
         operand_a = OperandW'(threshold);
         operand_b = scaled[ScaledW-1:OperandW];
@@ -171,35 +176,35 @@ module enm_fe_corr_metric
     endcase
   end
 
-  // multiplier in two 18 x 9 halves, registered on both sides, then the placed product
-  localparam int unsigned HalfW = OperandW / 2;
-  localparam int unsigned HalfProdW = OperandW + HalfW;
+  // Multiplier in four 9 x 9 quarters, registered on both sides. The outer quarters sit
+  // side by side and only the inner two are added before the product is placed.
+  localparam int unsigned QuarterW = OperandW / 2;
+  localparam int unsigned MiddleW = 2 * QuarterW + 1;
 
   logic [OperandW-1:0] mul_a_q;
   logic [OperandW-1:0] mul_b_q;
-  logic [HalfProdW-1:0] half_lo_q;
-  logic [HalfProdW-1:0] half_hi_q;
-  logic [MulW-1:0] product_q;
-  logic [ScaleW-1:0] placed_q;
+  logic [2*QuarterW-1:0] quarter_ll_q;
+  logic [2*QuarterW-1:0] quarter_lh_q;
+  logic [2*QuarterW-1:0] quarter_hl_q;
+  logic [2*QuarterW-1:0] quarter_hh_q;
+  logic [MulW-1:0] outer_q;
+  logic [MiddleW-1:0] middle_q;
   target_e mul_target_q;
-  target_e half_target_q;
-  target_e product_target_q;
-  target_e placed_target_q;
+  target_e quarter_target_q;
+  target_e pair_target_q;
   logic [1:0] mul_shift_q;
-  logic [1:0] half_shift_q;
-  logic [1:0] product_shift_q;
+  logic [1:0] quarter_shift_q;
+  logic [1:0] pair_shift_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort || start) begin
       mul_target_q <= TargetNone;
-      half_target_q <= TargetNone;
-      product_target_q <= TargetNone;
-      placed_target_q <= TargetNone;
+      quarter_target_q <= TargetNone;
+      pair_target_q <= TargetNone;
     end else begin
       mul_target_q <= issue ? issue_target : TargetNone;
-      half_target_q <= mul_target_q;
-      product_target_q <= half_target_q;
-      placed_target_q <= product_target_q;
+      quarter_target_q <= mul_target_q;
+      pair_target_q <= quarter_target_q;
     end
   end
 
@@ -209,38 +214,89 @@ module enm_fe_corr_metric
       mul_b_q <= operand_b;
       mul_shift_q <= issue_shift;
     end
-    half_lo_q <= mul_a_q * mul_b_q[HalfW-1:0];
-    half_hi_q <= mul_a_q * mul_b_q[OperandW-1:HalfW];
-    half_shift_q <= mul_shift_q;
-    product_q <= (MulW'(half_hi_q) << HalfW) + MulW'(half_lo_q);
-    product_shift_q <= half_shift_q;
-    placed_q <= ScaleW'(product_q) << (OperandW * product_shift_q);
+    quarter_ll_q <= mul_a_q[QuarterW-1:0] * mul_b_q[QuarterW-1:0];
+    quarter_lh_q <= mul_a_q[QuarterW-1:0] * mul_b_q[OperandW-1:QuarterW];
+    quarter_hl_q <= mul_a_q[OperandW-1:QuarterW] * mul_b_q[QuarterW-1:0];
+    quarter_hh_q <= mul_a_q[OperandW-1:QuarterW] * mul_b_q[OperandW-1:QuarterW];
+    quarter_shift_q <= mul_shift_q;
+    outer_q <= {quarter_hh_q, quarter_ll_q};
+    middle_q <= MiddleW'(quarter_lh_q) + MiddleW'(quarter_hl_q);
+    pair_shift_q <= quarter_shift_q;
   end
 
-  // accumulation and threshold test
-  logic [  LimitW-1:0] limit_q;
+  // the placed product goes to the inputs of its target's accumulator, zero at the others
+  logic [ ScaleW-1:0] placed_outer;
+  logic [ ScaleW-1:0] placed_middle;
+  logic [ ScaleW-1:0] scale_outer_q;
+  logic [ ScaleW-1:0] scale_middle_q;
+  logic [MetricW-1:0] metric_outer_q;
+  logic [MetricW-1:0] metric_middle_q;
+  logic [ LimitW-1:0] limit_outer_q;
+  logic [ LimitW-1:0] limit_middle_q;
+
+  assign placed_outer  = ScaleW'(outer_q) << (OperandW * pair_shift_q);
+  assign placed_middle = ScaleW'(middle_q) << (QuarterW + OperandW * pair_shift_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || start) begin
+      scale_outer_q   <= '0;
+      scale_middle_q  <= '0;
+      metric_outer_q  <= '0;
+      metric_middle_q <= '0;
+      limit_outer_q   <= '0;
+      limit_middle_q  <= '0;
+    end else begin
+      scale_outer_q   <= (pair_target_q == TargetScale) ? placed_outer : '0;
+      scale_middle_q  <= (pair_target_q == TargetScale) ? placed_middle : '0;
+      metric_outer_q  <= (pair_target_q == TargetMetric) ? MetricW'(placed_outer) : '0;
+      metric_middle_q <= (pair_target_q == TargetMetric) ? MetricW'(placed_middle) : '0;
+      limit_outer_q   <= (pair_target_q == TargetLimit) ? LimitW'(placed_outer) : '0;
+      limit_middle_q  <= (pair_target_q == TargetLimit) ? LimitW'(placed_middle) : '0;
+    end
+  end
+
+  // accumulators in 18-bit segments, each settled before it is read
+  enm_fe_corr_acc #(
+      .Width(ScaleW),
+      .SegmentW(OperandW)
+  ) u_scale_acc (
+      .clk  (clk),
+      .clear(start),
+      .add_a(scale_outer_q),
+      .add_b(scale_middle_q),
+      .sum  (scale)
+  );
+
+  enm_fe_corr_acc #(
+      .Width(MetricW),
+      .SegmentW(OperandW)
+  ) u_metric_acc (
+      .clk  (clk),
+      .clear(start),
+      .add_a(metric_outer_q),
+      .add_b(metric_middle_q),
+      .sum  (metric)
+  );
+
+  enm_fe_corr_acc #(
+      .Width(LimitW),
+      .SegmentW(OperandW)
+  ) u_limit_acc (
+      .clk  (clk),
+      .clear(start),
+      .add_a(limit_outer_q),
+      .add_b(limit_middle_q),
+      .sum  (limit)
+  );
+
+  // threshold test
   logic [CompareW-1:0] metric_scaled;
 
   assign metric_scaled = {metric, 16'b0};
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      metric  <= '0;
-      scale_q <= '0;
-      limit_q <= '0;
-    end else begin
-      if (placed_target_q == TargetMetric) begin
-        metric <= metric + MetricW'(placed_q);
-      end
-      if (placed_target_q == TargetScale) begin
-        scale_q <= scale_q + placed_q;
-      end
-      if (placed_target_q == TargetLimit) begin
-        limit_q <= limit_q + LimitW'(placed_q);
-      end
-    end
     if (run_q && step_q == StepCompare) begin
-      above <= metric_scaled >= limit_q;
+      above <= metric_scaled >= limit;
     end
   end
 

@@ -77,13 +77,18 @@ module enm_fe_ddc
   assign decimate = phase_count_q == PhaseCountW'(DecimFactor - 1);
 
   // nco, kept negated for the mixer
-  logic [PhaseW-1:0] angle_q;
-  logic [PhaseW-1:0] angle_next_q;
-  logic [PhaseW-1:0] carrier_q;
-  logic [1:0] advance_q;
+  localparam int unsigned HalfW = PhaseW / 2;
 
-  // the phase steps two cycles after the pop, which is safe because the next pop
-  // waits for the mixer, and keeps the fifo control off the adder
+  logic [PhaseW-1:0] angle_q;
+  logic [PhaseW-1:0] angle_next;
+  logic [HalfW:0] angle_low_q;
+  logic [HalfW-1:0] angle_high_q;
+  logic [PhaseW-1:0] carrier_q;
+  logic [2:0] advance_q;
+
+  // The phase steps three cycles after the pop, which is safe because the next pop waits
+  // for the mixer. The difference is formed in halves over two cycles, and the fifo
+  // control stays off the adder.
   always_ff @(posedge clk) begin
     if (fifo_pop) begin
       carrier_q <= ctrl.carrier_inc;
@@ -91,17 +96,21 @@ module enm_fe_ddc
   end
 
   always_ff @(posedge clk) begin
-    angle_next_q <= angle_q - carrier_q;
+    angle_low_q <= {1'b0, angle_q[HalfW-1:0]} - {1'b0, carrier_q[HalfW-1:0]};
+    angle_high_q <= angle_q[PhaseW-1:HalfW] - carrier_q[PhaseW-1:HalfW] -
+        HalfW'(angle_low_q[HalfW]);
   end
+
+  assign angle_next = {angle_high_q, angle_low_q[HalfW-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       angle_q   <= '0;
       advance_q <= '0;
     end else begin
-      advance_q <= {advance_q[0], fifo_pop};
-      if (advance_q[1]) begin
-        angle_q <= angle_next_q;
+      advance_q <= {advance_q[1:0], fifo_pop};
+      if (advance_q[2]) begin
+        angle_q <= angle_next;
       end
     end
   end
@@ -171,7 +180,14 @@ module enm_fe_ddc
   );
 
   // output register and sample count
-  logic [TimeW-1:0] count_q;
+  localparam int unsigned CountHalfW = TimeW / 2;
+
+  logic [TimeW-1:0] sample_count;
+  logic [CountHalfW-1:0] count_q;
+  logic [CountHalfW-1:0] count_high_q;
+  logic [CountHalfW-1:0] count_high_one_q;
+
+  assign sample_count = {count_high_q, count_q};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,21 +202,37 @@ module enm_fe_ddc
   always_ff @(posedge clk) begin
     if (filter_done) begin
       bb.sample <= {filter_q, filter_i};
-      bb.count  <= count_q;
+      bb.count  <= sample_count;
     end
   end
 
-  // a load in the cycle of an output applies to the sample after it
+  // A load in the cycle of an output applies to the sample after it. The count steps in
+  // halves, count_q low and count_high_q high, with the high half one ahead registered from
+  // the value the count takes.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      count_high_q <= '0;
       count_q <= '0;
     end else if (ctrl.count_load) begin
-      count_q <= ctrl.count_value;
+      {count_high_q, count_q} <= ctrl.count_value;
     end else if (filter_done) begin
       count_q <= count_q + 1'b1;
+      if (&count_q) begin
+        count_high_q <= count_high_one_q;
+      end
     end
   end
 
-  assign ctrl.next_count = count_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_high_one_q <= CountHalfW'(1);
+    end else if (ctrl.count_load) begin
+      count_high_one_q <= ctrl.count_value[TimeW-1:CountHalfW] + 1'b1;
+    end else begin
+      count_high_one_q <= count_high_q + 1'b1;
+    end
+  end
+
+  assign ctrl.next_count = sample_count;
 
 endmodule

@@ -98,22 +98,40 @@ module enm_fe_ddc_filter
     coef    <= select_coef;
   end
 
-  // products in two stages, the coefficient split into a signed high and an unsigned low byte
+  // Products in two stages from 8 x 8 quarters, each operand split into a signed high and an
+  // unsigned low byte. The outer quarters sit side by side and the inner two are added to them.
   localparam int unsigned ByteW = 8;
-  localparam int unsigned PartW = IqW + ByteW + 1;
+  localparam int unsigned QuarterW = 2 * ByteW + 1;
 
-  logic signed [PartW-1:0] part_hi_i;
-  logic signed [PartW-1:0] part_lo_i;
-  logic signed [PartW-1:0] part_hi_q;
-  logic signed [PartW-1:0] part_lo_q;
+  typedef struct packed {
+    logic signed [2*ByteW-1:0] hh;
+    logic signed [QuarterW-1:0] hl;
+    logic signed [QuarterW-1:0] lh;
+    logic [2*ByteW-1:0] ll;
+  } quarters_t;
+
+  function automatic quarters_t quarters(input logic signed [IqW-1:0] a,
+                                         input logic signed [IqW-1:0] b);
+    quarters_t q;
+    q.hh = (2 * ByteW)'($signed(a[IqW-1:ByteW]) * $signed(b[IqW-1:ByteW]));
+    q.hl = QuarterW'($signed(a[IqW-1:ByteW]) * $signed({1'b0, b[ByteW-1:0]}));
+    q.lh = QuarterW'($signed({1'b0, a[ByteW-1:0]}) * $signed(b[IqW-1:ByteW]));
+    q.ll = a[ByteW-1:0] * b[ByteW-1:0];
+    return q;
+  endfunction
+
+  function automatic logic signed [ProductW-1:0] join_quarters(input quarters_t q);
+    return $signed({q.hh, q.ll}) + (ProductW'(q.hl) <<< ByteW) + (ProductW'(q.lh) <<< ByteW);
+  endfunction
+
+  quarters_t part_i;
+  quarters_t part_q;
   logic part_valid;
   logic part_last;
 
   always_ff @(posedge clk) begin
-    part_hi_i <= operand_i * $signed(coef[IqW-1:ByteW]);
-    part_lo_i <= operand_i * $signed({1'b0, coef[ByteW-1:0]});
-    part_hi_q <= operand_q * $signed(coef[IqW-1:ByteW]);
-    part_lo_q <= operand_q * $signed({1'b0, coef[ByteW-1:0]});
+    part_i <= quarters(operand_i, coef);
+    part_q <= quarters(operand_q, coef);
   end
 
   logic signed [ProductW-1:0] product_i;
@@ -122,24 +140,56 @@ module enm_fe_ddc_filter
   logic product_last;
 
   always_ff @(posedge clk) begin
-    product_i <= (ProductW'(part_hi_i) <<< ByteW) + ProductW'(part_lo_i);
-    product_q <= (ProductW'(part_hi_q) <<< ByteW) + ProductW'(part_lo_q);
+    product_i <= join_quarters(part_i);
+    product_q <= join_quarters(part_q);
   end
 
-  // accumulators, cleared as the result is taken so that no select sits before the adder
+  // Accumulators, cleared to the rounding half as the result is taken, so that no select sits
+  // before the adder and no adder before the output. Each keeps a low and a high half with
+  // the carry between them registered, so the sum settles a cycle after the last product.
+  localparam int unsigned AccLowW = AccW / 2;
+  localparam int unsigned AccHighW = AccW - AccLowW;
+
   logic signed [AccW-1:0] acc_i;
   logic signed [AccW-1:0] acc_q;
+  logic [AccW-1:0] add_i;
+  logic [AccW-1:0] add_q;
+  logic [AccLowW:0] sum_i_low;
+  logic [AccLowW:0] sum_q_low;
+  logic [AccLowW-1:0] acc_i_low;
+  logic [AccLowW-1:0] acc_q_low;
+  logic [AccHighW-1:0] acc_i_high;
+  logic [AccHighW-1:0] acc_q_high;
+  logic carry_i;
+  logic carry_q;
+  logic acc_settle;
   logic acc_done;
+
+  assign add_i = product_valid ? AccW'(product_i) : '0;
+  assign add_q = product_valid ? AccW'(product_q) : '0;
+  assign sum_i_low = {1'b0, acc_i_low} + {1'b0, add_i[AccLowW-1:0]};
+  assign sum_q_low = {1'b0, acc_q_low} + {1'b0, add_q[AccLowW-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n || acc_done) begin
-      acc_i <= '0;
-      acc_q <= '0;
-    end else if (product_valid) begin
-      acc_i <= acc_i + AccW'(product_i);
-      acc_q <= acc_q + AccW'(product_q);
+      acc_i_low  <= AccLowW'(RoundHalf);
+      acc_q_low  <= AccLowW'(RoundHalf);
+      acc_i_high <= '0;
+      acc_q_high <= '0;
+      carry_i    <= 1'b0;
+      carry_q    <= 1'b0;
+    end else begin
+      acc_i_low  <= sum_i_low[AccLowW-1:0];
+      acc_q_low  <= sum_q_low[AccLowW-1:0];
+      acc_i_high <= acc_i_high + add_i[AccW-1:AccLowW] + AccHighW'(carry_i);
+      acc_q_high <= acc_q_high + add_q[AccW-1:AccLowW] + AccHighW'(carry_q);
+      carry_i    <= sum_i_low[AccLowW];
+      carry_q    <= sum_q_low[AccLowW];
     end
   end
+
+  assign acc_i = {acc_i_high, acc_i_low};
+  assign acc_q = {acc_q_high, acc_q_low};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -149,6 +199,7 @@ module enm_fe_ddc_filter
       part_last     <= 1'b0;
       product_valid <= 1'b0;
       product_last  <= 1'b0;
+      acc_settle    <= 1'b0;
       acc_done      <= 1'b0;
       done          <= 1'b0;
     end else begin
@@ -158,16 +209,17 @@ module enm_fe_ddc_filter
       part_last     <= operand_last;
       product_valid <= part_valid;
       product_last  <= part_last;
-      acc_done      <= product_valid && product_last;
+      acc_settle    <= product_valid && product_last;
+      acc_done      <= acc_settle;
       done          <= acc_done;
     end
   end
 
-  // round and saturate, the range test on the top bits keeps one adder in the stage
+  // round and saturate, the rounding half already in the sum and the range tested on the top bits
   function automatic logic signed [IqW-1:0] round_sat(input logic signed [AccW-1:0] acc);
     logic signed [RoundW-1:0] rounded;
     logic [RoundW-IqW:0] top;
-    rounded = RoundW'((acc + RoundHalf) >>> RoundShift);
+    rounded = RoundW'(acc >>> RoundShift);
     top = rounded[RoundW-1:IqW-1];
     if (top == '0 || top == '1) begin
       return rounded[IqW-1:0];

@@ -139,13 +139,22 @@ module enm_fe_out
   end
 
   // theta_j = j * rot, stepped two cycles after the sample to keep the handshake off
-  // the adder, which is safe because the next sample waits for the rotator
+  // the adder, which is safe because the next sample waits for the rotator. The sum is
+  // formed in halves over two cycles, and a start beat leaves it two cycles to settle
+  // before the first sample can step theta.
+  localparam int unsigned HalfW = PhaseW / 2;
+
   logic [PhaseW-1:0] theta_next;
+  logic [HalfW:0] theta_low_q;
+  logic [HalfW-1:0] theta_high_q;
   logic [1:0] advance;
 
   always_ff @(posedge clk) begin
-    theta_next <= theta + rot_inc;
+    theta_low_q  <= {1'b0, theta[HalfW-1:0]} + {1'b0, rot_inc[HalfW-1:0]};
+    theta_high_q <= theta[PhaseW-1:HalfW] + rot_inc[PhaseW-1:HalfW] + HalfW'(theta_low_q[HalfW]);
   end
+
+  assign theta_next = {theta_high_q, theta_low_q[HalfW-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

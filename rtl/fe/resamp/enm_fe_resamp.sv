@@ -165,7 +165,33 @@ module enm_fe_resamp
   // position of the next output, P = start * 2^14 + j * step
   assign go = (state == StRun) && (need == '0) && !all_issued && !farrow_running &&
       (in_flight < OutCountW'(OutDepth)) && ctrl.enable;
-  assign frac_sum = {1'b0, frac} + {1'b0, rec_q.step[StepFrac-1:0]};
+
+  // The next fraction is summed in halves over two cycles. An output starts at least 10
+  // cycles after a record is taken and 50 after the previous output, so the sum has settled.
+  localparam int unsigned FracLowW = StepFrac / 2;
+  localparam int unsigned FracHighW = StepFrac - FracLowW;
+
+  logic [ FracLowW:0] frac_low_q;
+  logic [FracHighW:0] frac_high_q;
+
+  always_ff @(posedge clk) begin
+    frac_low_q <= {1'b0, frac[FracLowW-1:0]} + {1'b0, rec_q.step[FracLowW-1:0]};
+    frac_high_q <= {1'b0, frac[StepFrac-1:FracLowW]} + {1'b0, rec_q.step[StepFrac-1:FracLowW]} +
+        (FracHighW + 1)'(frac_low_q[FracLowW]);
+  end
+
+  assign frac_sum = {frac_high_q, frac_low_q[FracLowW-1:0]};
+
+  // The window count steps in halves. Its high half one ahead is registered, which is safe
+  // because the high half changes at most every 2^16 samples and a record is taken two
+  // cycles before the first shift.
+  localparam int unsigned CountHalfW = TimeW / 2;
+
+  logic [CountHalfW-1:0] win_high_one_q;
+
+  always_ff @(posedge clk) begin
+    win_high_one_q <= win_next[TimeW-1:CountHalfW] + 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (rec_fire) begin
@@ -173,7 +199,10 @@ module enm_fe_resamp
       frac <= {rec.rec.start[FracW-1:0], PosLowW'(0)};
     end else begin
       if (shift) begin
-        win_next <= win_next + 1'b1;
+        win_next <= {
+          (&win_next[CountHalfW-1:0]) ? win_high_one_q : win_next[TimeW-1:CountHalfW],
+          win_next[CountHalfW-1:0] + 1'b1
+        };
       end
       if (go) begin
         frac <= frac_sum[StepFrac-1:0];

@@ -31,7 +31,8 @@ module enm_fe_resamp_age
   assign readable = high_match && (low_diff[FillW-1:0] < limit);
   assign stale = written && !readable;
 
-  // the next count is written too
-  assign partner = written && (age != '0);
+  // The next count is written too. This is read only beside readable, where the age is the
+  // low difference, so the full subtraction stays off the test.
+  assign partner = readable && (low_diff[FillW-1:0] != '0);
 
 endmodule

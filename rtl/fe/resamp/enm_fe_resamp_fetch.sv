@@ -73,11 +73,32 @@ module enm_fe_resamp_fetch
     end
   end
 
+  // The low half one and two ahead and the high half one ahead are registered a cycle after
+  // each change, which is safe because grants are at least four cycles apart and the first
+  // comes two cycles after the load. A grant then only selects among registers.
+  localparam int unsigned HalfW = TimeW / 2;
+
+  logic [HalfW:0] low_one_q;
+  logic [HalfW:0] low_two_q;
+  logic [HalfW-1:0] high_one_q;
+  logic low_wraps;
+
+  always_ff @(posedge clk) begin
+    low_one_q  <= {1'b0, next_count[HalfW-1:0]} + 1'b1;
+    low_two_q  <= {1'b0, next_count[HalfW-1:0]} + (HalfW + 1)'(2);
+    high_one_q <= next_count[TimeW-1:HalfW] + 1'b1;
+  end
+
+  assign low_wraps = take_pair ? low_two_q[HalfW] : low_one_q[HalfW];
+
   always_ff @(posedge clk) begin
     if (load) begin
       next_count <= first;
     end else if (grant) begin
-      next_count <= next_count + (take_pair ? TimeW'(2) : TimeW'(1));
+      next_count <= {
+        low_wraps ? high_one_q : next_count[TimeW-1:HalfW],
+        take_pair ? low_two_q[HalfW-1:0] : low_one_q[HalfW-1:0]
+      };
       tag_odd <= next_count[0];
       tag_pair <= take_pair;
     end

@@ -478,12 +478,36 @@ module enm_fe_sync_calc
     end
   end
 
+  // T = count * 2^16 + f, which is the count less one ahead of the low bits of a negative f.
+  // The count and its halves less one are registered when the refinement starts.
+  localparam int unsigned CountHalfW = TimeW / 2;
+
+  logic [TimeW-1:0] time_count_q;
+  logic [CountHalfW:0] time_low_less_q;
+  logic [CountHalfW-1:0] time_high_less_q;
+  logic [TimeW-1:0] time_count_less;
+  logic [PosW-1:0] frac_time;
+
+  always_ff @(posedge clk) begin
+    if (state == FracDiff) begin
+      time_count_q     <= frac_count;
+      time_low_less_q  <= {1'b0, frac_count[CountHalfW-1:0]} - 1'b1;
+      time_high_less_q <= frac_count[TimeW-1:CountHalfW] - 1'b1;
+    end
+  end
+
+  assign time_count_less = {
+    time_low_less_q[CountHalfW] ? time_high_less_q : time_count_q[TimeW-1:CountHalfW],
+    time_low_less_q[CountHalfW-1:0]
+  };
+  assign frac_time = {frac[SignedFracW-1] ? time_count_less : time_count_q, frac[FracW-1:0]};
+
   always_ff @(posedge clk) begin
     if (state == FracTime) begin
       if (frac_second) begin
-        time2 <= {frac_count, {FracW{1'b0}}} + PosW'(frac);
+        time2 <= frac_time;
       end else begin
-        time1 <= {frac_count, {FracW{1'b0}}} + PosW'(frac);
+        time1 <= frac_time;
       end
     end
   end
@@ -563,13 +587,38 @@ module enm_fe_sync_calc
     end
   end
 
+  // The sum is kept in halves with the carry between them registered, so each step adds
+  // 24 bits. The last carry is taken in RotMul, long before the record leaves.
+  localparam int unsigned StartHalfW = PosW / 2;
+
+  logic [PosW-1:0] start_addend;
+  logic [PosW-1:0] start_base;
+  logic [StartHalfW:0] start_low_sum;
+  logic [StartHalfW-1:0] start_low_q;
+  logic [StartHalfW-1:0] start_high_q;
+  logic start_carry_q;
+
+  assign start_addend = (state == StartSum) ? PosW'(offset_term) : PosW'(signed'(doppler_term));
+  assign start_base = (state == StartSum) ? time1 : {start_high_q, start_low_q};
+  assign start_low_sum = {1'b0, start_base[StartHalfW-1:0]} + {1'b0, start_addend[StartHalfW-1:0]};
+
   always_ff @(posedge clk) begin
     unique case (state)
-      StartSum: start_pos <= time1 + PosW'(offset_term);
-      StartAdd: start_pos <= start_pos + PosW'(signed'(doppler_term));
-      default:  ;
+      StartSum, StartAdd: begin
+        start_low_q <= start_low_sum[StartHalfW-1:0];
+        start_high_q  <= start_base[PosW-1:StartHalfW] + start_addend[PosW-1:StartHalfW] +
+            StartHalfW'((state == StartAdd) && start_carry_q);
+        start_carry_q <= start_low_sum[StartHalfW];
+      end
+      RotMul: begin
+        start_high_q  <= start_high_q + StartHalfW'(start_carry_q);
+        start_carry_q <= 1'b0;
+      end
+      default: ;
     endcase
   end
+
+  assign start_pos = {start_high_q, start_low_q};
 
   // rot = CARRIER * (step - 2^30) >>> 28, modulo 2^32
   always_ff @(posedge clk) begin

@@ -119,11 +119,25 @@ module enm_fe_sync_hist
     end
   end
 
+  // The difference is formed in halves, the upper one for both borrows and chosen by the
+  // lower, so that the entry select is followed by a half-width subtraction.
+  localparam int unsigned HalfW = TimeW / 2;
+
+  logic [TimeW-1:0] minuend;
+  logic [TimeW-1:0] subtrahend;
+  logic [  HalfW:0] diff_low;
+  logic [HalfW-1:0] diff_high;
+  logic [HalfW-1:0] diff_high_borrow;
+
+  assign minuend = (state == HistAgeDiff) ? age_base : new_entry.count;
+  assign subtrahend = (state == HistAgeDiff) ? entries[0].count : entries[index].count;
+  assign diff_low = {1'b0, minuend[HalfW-1:0]} - {1'b0, subtrahend[HalfW-1:0]};
+  assign diff_high = minuend[TimeW-1:HalfW] - subtrahend[TimeW-1:HalfW];
+  assign diff_high_borrow = minuend[TimeW-1:HalfW] - subtrahend[TimeW-1:HalfW] - 1'b1;
+
   always_ff @(posedge clk) begin
-    if (state == HistDistance) begin
-      distance <= new_entry.count - entries[index].count;
-    end else if (state == HistAgeDiff) begin
-      distance <= age_base - entries[0].count;
+    if ((state == HistDistance) || (state == HistAgeDiff)) begin
+      distance <= {diff_low[HalfW] ? diff_high_borrow : diff_high, diff_low[HalfW-1:0]};
     end
   end
 

@@ -33,9 +33,8 @@ module enm_fe_sync_mul
   logic [ChunkW-1:0] a_chunk;
   logic [ChunkW-1:0] b_chunk;
 
-  // pipeline: operands, two half products, partial product, placed, accumulate, sign
-  localparam int unsigned HalfW = ChunkW / 2;
-  localparam int unsigned HalfProdW = ChunkW + HalfW;
+  // pipeline: operands, four 8 x 8 quarters, partial product, placed, accumulate, sign
+  localparam int unsigned ByteW = ChunkW / 2;
 
   logic [ChunkW-1:0] op_a_q;
   logic [ChunkW-1:0] op_b_q;
@@ -43,11 +42,13 @@ module enm_fe_sync_mul
   logic op_last_q;
   logic [1:0] op_shift_q;
 
-  logic [HalfProdW-1:0] half_lo_q;
-  logic [HalfProdW-1:0] half_hi_q;
-  logic half_valid_q;
-  logic half_last_q;
-  logic [1:0] half_shift_q;
+  logic [2*ByteW-1:0] quarter_hh_q;
+  logic [2*ByteW-1:0] quarter_hl_q;
+  logic [2*ByteW-1:0] quarter_lh_q;
+  logic [2*ByteW-1:0] quarter_ll_q;
+  logic quarter_valid_q;
+  logic quarter_last_q;
+  logic [1:0] quarter_shift_q;
 
   logic [PartialW-1:0] partial_q;
   logic partial_valid_q;
@@ -58,7 +59,7 @@ module enm_fe_sync_mul
   logic placed_valid_q;
   logic placed_last_q;
 
-  logic [MulProdW-1:0] sum_q;
+  logic [1:0] settle_q;
   logic finish_q;
 
   assign a_negative = a_signed && a[MulAW-1];
@@ -107,49 +108,104 @@ module enm_fe_sync_mul
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       op_valid_q      <= 1'b0;
-      half_valid_q    <= 1'b0;
+      quarter_valid_q <= 1'b0;
       partial_valid_q <= 1'b0;
       placed_valid_q  <= 1'b0;
+      settle_q        <= '0;
       finish_q        <= 1'b0;
       done            <= 1'b0;
     end else begin
       op_valid_q      <= issue_run;
-      half_valid_q    <= op_valid_q;
-      partial_valid_q <= half_valid_q;
+      quarter_valid_q <= op_valid_q;
+      partial_valid_q <= quarter_valid_q;
       placed_valid_q  <= partial_valid_q;
-      finish_q        <= placed_valid_q && placed_last_q;
+      settle_q        <= {settle_q[0], placed_valid_q && placed_last_q};
+      finish_q        <= settle_q[1];
       done            <= finish_q;
     end
   end
 
+  // the outer quarters sit side by side and the inner two are added to them
+  logic [PartialW-1:0] partial_sum;
+
+  assign partial_sum = {quarter_hh_q, quarter_ll_q} + (PartialW'(quarter_hl_q) << ByteW) +
+      (PartialW'(quarter_lh_q) << ByteW);
+
   always_ff @(posedge clk) begin
-    op_a_q          <= a_chunk;
-    op_b_q          <= b_chunk;
-    op_last_q       <= issue_last;
-    op_shift_q      <= a_index + {1'b0, b_index};
-    half_lo_q       <= op_a_q * op_b_q[HalfW-1:0];
-    half_hi_q       <= op_a_q * op_b_q[ChunkW-1:HalfW];
-    half_last_q     <= op_last_q;
-    half_shift_q    <= op_shift_q;
-    partial_q       <= (PartialW'(half_hi_q) << HalfW) + PartialW'(half_lo_q);
-    partial_last_q  <= half_last_q;
-    partial_shift_q <= half_shift_q;
-    placed_q        <= {(MulProdW - PartialW)'(0), partial_q} << (ChunkW * partial_shift_q);
-    placed_last_q   <= partial_last_q;
+    op_a_q <= a_chunk;
+    op_b_q <= b_chunk;
+    op_last_q <= issue_last;
+    op_shift_q <= a_index + {1'b0, b_index};
+    quarter_hh_q <= op_a_q[ChunkW-1:ByteW] * op_b_q[ChunkW-1:ByteW];
+    quarter_hl_q <= op_a_q[ChunkW-1:ByteW] * op_b_q[ByteW-1:0];
+    quarter_lh_q <= op_a_q[ByteW-1:0] * op_b_q[ChunkW-1:ByteW];
+    quarter_ll_q <= op_a_q[ByteW-1:0] * op_b_q[ByteW-1:0];
+    quarter_last_q <= op_last_q;
+    quarter_shift_q <= op_shift_q;
+    partial_q <= partial_sum;
+    partial_last_q <= quarter_last_q;
+    partial_shift_q <= quarter_shift_q;
+    placed_q <= {(MulProdW - PartialW)'(0), partial_q} << (ChunkW * partial_shift_q);
+    placed_last_q <= partial_last_q;
   end
 
-  // accumulate modulo 2^60, then apply the sign
-  always_ff @(posedge clk) begin
-    if (start) begin
-      sum_q <= '0;
-    end else if (placed_valid_q) begin
-      sum_q <= sum_q + placed_q;
+  // Accumulate modulo 2^60 in three 20-bit segments, each taking the carry of the one below a
+  // cycle late, so the sum settles two cycles after the last partial product. A negative
+  // product starts the sum at -1 and is inverted at the end, since -s = ~(s - 1), which leaves
+  // no adder behind the sum.
+  localparam int unsigned SegmentW = 20;
+  localparam int unsigned Segments = MulProdW / SegmentW;
+
+  logic start_negative;
+  logic [MulProdW-1:0] sum;
+  logic [Segments-2:0] carry_q;
+
+  assign start_negative = a_negative != b_negative;
+
+  for (genvar k = 0; k < Segments; k++) begin : g_segment
+    logic [SegmentW-1:0] part_q;
+    logic [SegmentW-1:0] part_add;
+    logic [SegmentW:0] part_sum;
+    logic carry_in;
+
+    if (k == 0) begin : g_first
+      assign carry_in = 1'b0;
+    end else begin : g_next
+      assign carry_in = carry_q[k-1];
     end
+
+    assign part_add = placed_valid_q ? placed_q[k*SegmentW+:SegmentW] : '0;
+    assign part_sum = {1'b0, part_q} + {1'b0, part_add} + (SegmentW + 1)'(carry_in);
+
+    always_ff @(posedge clk) begin
+      if (start) begin
+        part_q <= {SegmentW{start_negative}};
+      end else begin
+        part_q <= part_sum[SegmentW-1:0];
+      end
+    end
+
+    if (k < Segments - 1) begin : g_carry
+      always_ff @(posedge clk) begin
+        if (start) begin
+          carry_q[k] <= 1'b0;
+        end else begin
+          carry_q[k] <= part_sum[SegmentW];
+        end
+      end
+    end else begin : g_top
+      // the carry out of the top segment leaves the 60 bits
+      logic unused_carry;
+
+      assign unused_carry = part_sum[SegmentW];
+    end
+
+    assign sum[k*SegmentW+:SegmentW] = part_q;
   end
 
   always_ff @(posedge clk) begin
     if (finish_q) begin
-      product <= negate_q ? -sum_q : sum_q;
+      product <= negate_q ? ~sum : sum;
     end
   end
 

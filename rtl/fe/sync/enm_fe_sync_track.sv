@@ -116,10 +116,24 @@ module enm_fe_sync_track
     end
   end
 
+  // the next count steps in halves, the high half one ahead taken with the sample
+  localparam int unsigned CountHalfW = TimeW / 2;
+
+  logic [CountHalfW-1:0] cur_high_one;
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      cur_high_one <= metric.count[TimeW-1:CountHalfW] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state == TrackCompare) begin
-      cur_next <= cur_count + 1'b1;
-      rising   <= cur_metric > prev_metric;
+      cur_next <= {
+        (&cur_count[CountHalfW-1:0]) ? cur_high_one : cur_count[TimeW-1:CountHalfW],
+        cur_count[CountHalfW-1:0] + 1'b1
+      };
+      rising <= cur_metric > prev_metric;
       stronger <= !strong_valid || (prev_metric > cands[StrongSlot].metric);
     end
   end
