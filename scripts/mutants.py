@@ -8,7 +8,7 @@ import shutil
 import subprocess
 import sys
 
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "expect"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "expect", "reason"]
 COUNT = 30
 
 # each block keeps its own table, unit folders, draw seed and row prefix
@@ -133,7 +133,7 @@ def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
         handle.write("# deliberate test bugs: each row is applied to a copy of the RTL, never to the product\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n", restval="")
         writer.writeheader()
         for row in rows:
             writer.writerow(row)
@@ -314,7 +314,9 @@ def run(args):
     skipped = [row for row in selected if row["expect"] in NOT_RUN and row["id"] not in requested]
     selected = [row for row in selected if row not in skipped]
     for row in skipped:
-        print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['expect']}, not run", flush=True)
+        reason = f" ({row['reason']})" if row.get("reason") else ""
+        print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['expect']}, not run{reason}",
+              flush=True)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(lambda row: run_row(row, args), selected))

@@ -1067,6 +1067,66 @@ def t_random_bursts(scene):
     finish(scene)
 
 
+@test
+def t_multipath_many(scene):
+    # a weak first path below REF_RATIO of the strongest, then more arrivals than the candidate
+    # store holds, falling in strength
+    setup = make_setup(128, [fs.Format(1024, 32, 400)], span=200, threshold=1600)
+    configure(scene, setup)
+    lead_in(scene, setup)
+    paths = [fs.Path(0.0, 0.2)] + [fs.Path(8.0 + 10.0 * i, 0.9 ** i) for i in range(11)]
+    add_burst(scene, setup, scale=1e-3, snr_db=30.0, paths=paths)
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+def saturating_setup(scene, spacing):
+    # The carrier phase is held at 3/8 of a turn under a full-scale constant input, so the ddc
+    # saturates negative on both rails and a full replica of (-128, -128) takes C^I past its
+    # positive limit. Only saturated windows reach the threshold.
+    length = 1024
+    scene.write("CARRIER", 0x60000000)
+    scene.samples([32767], 400)
+    scene.write("CARRIER", 0)
+    scene.write("REPLICA_ADDR", 0)
+    for _ in range(length):
+        scene.write("REPLICA_DATA", 0x8080)
+    scene.write("REPLICA_LEN", length)
+    scene.write("THRESHOLD", 0xFFFF)
+    scene.write("CLUSTER_SPAN", 16)
+    scene.write("FORMAT_D0", spacing)
+    scene.write("IRQ_ENABLE", ALL_CAUSES)
+    scene.write("CTRL", 1)
+    return length
+
+
+@test
+def t_corr_saturation(scene):
+    # one saturated plateau, whose arrival ages out unpaired
+    length = saturating_setup(scene, 64)
+    scene.samples(np.full((length + 160) * fs.DECIMATION, 32767), 400)
+    scene.read("STATUS", STATUS_MASK)
+    finish(scene, quiet=100)
+    expect_syncs(scene, 0)
+    scene.expected_counts = {"UNPAIRED": 1}
+
+
+@test
+def t_saturated_pair(scene):
+    # Two saturated plateaus one class spacing apart pair into a burst. The magnitude at each
+    # arrival equals the one after it, so the fraction of its time is clamped at one half.
+    plateau = 1024 + 32
+    gap = 1024 + 64
+    scene.write("FORMAT_L0", 32)
+    scene.write("FORMAT_N0", 64)
+    saturating_setup(scene, plateau + gap)
+    for _ in range(2):
+        scene.samples(np.full(plateau * fs.DECIMATION, 32767), 400)
+        scene.samples(np.zeros(gap * fs.DECIMATION, dtype=np.int64), 400)
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
 def build_scene(name, seed):
     if name not in TESTS:
         raise SceneError(f"no test named {name}")
@@ -1104,6 +1164,12 @@ def main():
         syncs = summary[0][2][0]
         if syncs != expected:
             print(f"fe_gen: {args.name}: the model syncs {syncs} bursts where the test needs {expected}",
+                  file=sys.stderr)
+            return 1
+    for name, want in getattr(scene, "expected_counts", {}).items():
+        count = summary[0][2][fm.COUNTERS.index(name)]
+        if count != want:
+            print(f"fe_gen: {args.name}: the model counts {count} {name} where the test needs {want}",
                   file=sys.stderr)
             return 1
     return 0
