@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -103,12 +104,27 @@ def build(args, build_dir):
     return simulator
 
 
-def run_test(test, simulator, build_dir, timeout):
+def run_test(test, simulator, build_dir, timeout, prepare=""):
     name, seed, plusargs = test
     folder = os.path.join(build_dir, "tests", f"{name}_{seed}")
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     data = os.path.join(folder, "coverage.dat")
+    start = time.time()
+
+    # inputs of the test, written into its folder before it runs
+    if prepare:
+        command = prepare.format(name=name, seed=seed, folder=folder)
+        prepare_log = os.path.join(folder, "prepare.log")
+        with open(prepare_log, "w") as log:
+            try:
+                code = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=timeout).returncode
+            except subprocess.TimeoutExpired:
+                code = "timeout"
+        if code != 0:
+            return name, seed, False, f"prepare {code}", time.time() - start, prepare_log, data
+
     command = [
         os.path.abspath(simulator),
         f"+TEST={name}",
@@ -117,7 +133,6 @@ def run_test(test, simulator, build_dir, timeout):
         "+verilator+coverage+file+coverage.dat",
     ] + plusargs
     log_path = os.path.join(folder, "sim.log")
-    start = time.time()
     with open(log_path, "w") as log:
         try:
             code = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
@@ -177,8 +192,8 @@ def line_set(text):
 
 
 def unit_of(source, rtl):
-    parts = source.split(os.sep)
-    return parts[1] if len(parts) > 2 else rtl
+    parts = os.path.relpath(source, rtl).split(os.sep)
+    return parts[0] if len(parts) > 1 else rtl
 
 
 def percent(hit, total):
@@ -201,6 +216,8 @@ def main():
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--only", default="", help="comma-separated test names")
     parser.add_argument("--reuse-build", action="store_true")
+    parser.add_argument("--prepare", default="",
+                        help="command run before each test, with {name}, {seed} and {folder}")
     parser.add_argument("--report-only", action="store_true", help="report without failing on the goal")
     args = parser.parse_args()
 
@@ -232,7 +249,8 @@ def main():
     # tests
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_test, test, simulator, build_dir, args.timeout) for test in tests]
+        futures = [pool.submit(run_test, test, simulator, build_dir, args.timeout, args.prepare)
+                   for test in tests]
         for future in futures:
             name, seed, passed, code, elapsed, log_path, data = future.result()
             state = "pass" if passed else ("known" if name in known else "FAIL")
