@@ -1,14 +1,27 @@
 # Enamel-HARQ
 
-Enamel-HARQ is the coded-link back end of a hub underwater acoustic modem. It
-serves 8 remote nodes with a rate-compatible punctured K = 7 convolutional code
-(rate 4/5 down to 1/3), a CRC-aided list Viterbi decoder (L = 4) and
-incremental-redundancy HARQ over a shared pool of 32 soft buffers. Its transmit
-path keeps payloads only and regenerates any coded increment on request. The
-block runs on one 96 MHz clock and targets IHP SG13G2.
+Enamel-HARQ is an IP for a hub underwater acoustic modem, with two blocks that
+can be used alone. Both run on one 96 MHz clock with one synchronous reset and
+target IHP SG13G2.
 
-This is release 1.0 (the VERSION register reads 0x00010000). Every figure below
-was measured on the RTL of this release by the make target named beside it.
+- The HARQ back end (`enm_harq_top`) is the coded-link back end. It serves 8
+  remote nodes with a rate-compatible punctured K = 7 convolutional code (rate
+  4/5 down to 1/3), a CRC-aided list Viterbi decoder (L = 4) and
+  incremental-redundancy HARQ over a shared pool of 32 soft buffers. Its
+  transmit path keeps payloads only and regenerates any coded increment on
+  request. This is its release 1.0.1 (its VERSION register reads 0x00010001).
+- The Doppler front end (`enm_fe_top`) takes real passband samples from a
+  converter at 96 kHz, finds the two chirps that frame each burst, estimates
+  the burst's Doppler time scale from their spacing and delivers the burst
+  resampled to its transmitted time base with the residual carrier removed.
+  Every unit and feature is built and tested at its top level (its VERSION
+  register reads 0x00000100). It has not been laid out, and the known issues
+  below list what is open.
+
+Every figure below was measured on the RTL of this revision by the make target
+named beside it, except where a row says otherwise.
+
+## HARQ back end
 
 ```
              +--------+  burst   +--------------+   job    +------+  trace  +--------------+
@@ -25,7 +38,7 @@ was measured on the RTL of this release by the make target named beside it.
              +----------+
 ```
 
-## Features
+### Features
 
 - Four AXI4-Stream ports with 32-bit data (demodulator LLRs, modulator bits,
   host commands, host decisions), an APB4 register slave and one interrupt.
@@ -46,41 +59,85 @@ was measured on the RTL of this release by the make target named beside it.
   counters, counter clear and per-link flush, and a C register header
   (`sw/enm_harq_regs.h`).
 
+## Doppler front end
+
+```
+ s_adc --> +-----+ baseband +------+  window  +------+ metrics +------+ records +--------+ samples +-----+
+ 96 kHz    | ddc | -------> | ring | -------> | corr | ------> | sync | ------> | resamp | ------> | out | --> m_bb
+ real      +-----+  24 kHz  +------+          +------+         +------+         +--------+         +-----+  header,
+                               |                  ^                                  ^                         {Q, I}
+                               +------------------|----------------------------------+ ring reads
+                                            replica RAM      control: APB4 registers, format table, counters, irq
+```
+
+### Features
+
+- Converter stream of 16-bit real samples (ready whenever out of reset), an
+  output stream of 32-bit beats with start and abort flags, an APB4 register
+  slave and one interrupt.
+- Down-conversion with a 32-bit carrier NCO, a serial CORDIC mixer and a
+  48-tap decimate-by-4 filter to 16-bit I and Q at 24 kHz, a 32-bit sample
+  count that software can set, and a four-entry input FIFO that drops and
+  counts overruns.
+- A sample ring of 8,192 baseband samples in four 1,024 x 64 SRAM macros, with
+  one port shared in fixed slots by the writer, the correlator and the
+  resampler, and a fill count that bounds every reader after reset.
+- A correlator with a 1,024-entry replica RAM loaded over APB, one complex
+  multiply-accumulate a cycle over the newest replica-length samples, the
+  window and replica energies and a normalized threshold.
+- Sync on clusters of arrivals: reference arrivals by a power ratio, a
+  history of 8 clusters with ageing, pairing against an 8-class format table
+  with a Doppler tolerance and the earliest-fitting rule, parabolic refinement
+  on CORDIC magnitudes, and the step, Doppler scale, start (with the
+  range-Doppler correction K) and rotator frequency from one serial divider.
+- A resampler with a 10-tap, order-4 Farrow interpolator that runs ahead of
+  real time when the data waits in the ring, waits for samples not yet
+  written and cuts a burst whose samples were overwritten.
+- An output unit that rotates each sample by the residual carrier phase and
+  sends an eight-beat header (class, sequence number, refined arrival, step,
+  Doppler scale, metrics, energy) ahead of the samples.
+- Registers for the carrier, threshold, tolerance, replica, format table,
+  cluster span, reference ratio and sample count, five saturating counters
+  and interrupt causes, and a C register header (`sw/enm_fe_regs.h`).
+
 ## Repository
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the design, one file list per unit, `rtl/enm_harq.f` for the whole block |
-| `dv/` | testbenches (top level, soft-buffer manager, decoder, gate level), reference models, bound checkers, macro models, test lists and test inputs |
-| `doc/` | interface specification, microarchitecture, unit sections, design review, test plans, formal proofs, synthesis, layout and netlist checks |
+| `rtl/` | the HARQ back end, one file list per unit, `rtl/enm_harq.f` for the block; `rtl/fe/` the front end, `rtl/enm_fe.f` for that block; `rtl/common/` the RAM wrapper and macro tile both use |
+| `dv/` | testbenches (HARQ top level, soft-buffer manager, decoder, gate level; `dv/fe/`: the front end's top level, sync unit and CORDIC), reference models, bound checkers, macro models, test lists, test inputs and mutant tables |
+| `doc/` | the HARQ back end's interface specification, microarchitecture, unit sections, design review, test plans, formal proofs, synthesis, layout and netlist checks; `doc/fe/` the same for the front end |
 | `model/` | Murphi models of the HARQ rules and the manager pipeline |
 | `formal/` | proof harness and properties of the soft-buffer manager |
-| `scripts/` | code design, test runner, mutants, coverage, error-rate measurement, layout and regression reports |
-| `syn/` | constraints, synthesis settings and the layout configuration |
-| `sw/` | register header |
+| `scripts/` | code design and the front end's design script, test runner, mutants, coverage, error-rate and model-target measurement, layout and regression reports |
+| `syn/` | constraints of both blocks, synthesis settings and the layout configuration |
+| `sw/` | register headers |
 | `tools/` | everything that names the commercial tools, with their versions |
 
 ## Running
 
 `make ci` is the test command. It runs lint, the elaboration checks, the model
-and simulation tests, the mutants, coverage and the formal proofs. Each
-target can also be run alone.
+and simulation tests of both blocks, the mutants, coverage and the formal
+proofs. Each target can also be run alone.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped build, Verible formatting, and a check that the generated code tables match their generator |
-| `make elab` | elaboration checks for latches, combinational loops and undriven or multiply driven nets |
-| `make test` | reference model tests, the register header against the register map, the decoder testbench against the bit-exact model, the soft-buffer manager testbench against its own model of the HARQ rules, then every top-level test in the simulator |
-| `make mutants-ci` | the mutant table, each row applied to a copy of the design and run against its test |
-| `make coverage` | line and branch coverage of the RTL over the top-level tests, in Verilator |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds, Verible formatting, and a check that the generated constant tables of both blocks match their generators |
+| `make elab` | elaboration checks of both blocks for latches, combinational loops and undriven or multiply driven nets |
+| `make test` | reference model tests of both blocks, the register headers against the register maps, the decoder testbench against the bit-exact model, the soft-buffer manager testbench against its own model of the HARQ rules, every HARQ top-level test, the front end's CORDIC and sync unit testbenches, and every front end top-level test, each generated by the front end's bit-exact model |
+| `make mutants-ci`, `make mutants-fe-ci` | the mutant tables of the two blocks, each row applied to a copy of the design and run against its test |
+| `make coverage`, `make coverage-fe` | line and branch coverage of each block's RTL over its top-level tests, in Verilator |
 | `make formal` | SymbiYosys proofs of the soft-buffer manager at reduced sizes (about three minutes) |
 | `make model` | the Murphi models (outside CI, with the Debian package rumur) |
-| `make ber` | error-rate targets from the bit-exact and floating-point models (outside CI, about 20 minutes) |
+| `make ber` | error-rate targets of the HARQ back end from the bit-exact and floating-point models (outside CI, about 30 minutes on 2 jobs) |
+| `make fe-targets` | the front end's model targets from the bit-exact and floating-point models (outside CI, about 20 minutes on 2 jobs) |
+| `make fe-tables-report` | the front end's filter and interpolator figures from its design script |
 | `make regress` | long random runs on 60 fixed seeds: clean, noisy, deep, backpressure and transmit loop-back (outside CI, about 26 minutes on 3 jobs) |
 | `make test-saturation` | a per-link counter driven to saturation (outside CI, about 10 minutes) |
-| `make mutants-equiv` | eqy proofs that the three equivalent mutant rows cannot change an output (outside CI, about 9 minutes) |
-| `make synth` | synthesis of the whole design at the slow corner with the SRAM macros (outside CI) |
-| `make pnr` | synthesis, layout of the seven units at the slow and fast corners, timing of the whole block from the routed units, the results tables, the equivalence proofs (`make pnr-equiv`) and the gate-level tests (`make gls`) (outside CI, about 30 minutes) |
+| `make sbm-plant` | deliberate test bugs in copies of the manager's RTL, each of which must fail the manager testbench (outside CI) |
+| `make mutants-equiv`, `make mutants-fe-equiv` | eqy proofs that the equivalent mutant rows cannot change an output (outside CI) |
+| `make synth`, `make synth-fe` | synthesis of each block at the slow corner with its SRAM macros (outside CI) |
+| `make pnr` | synthesis, layout of the HARQ back end's seven units at the slow and fast corners, timing of the whole block from the routed units, the results tables, the equivalence proofs (`make pnr-equiv`) and the gate-level tests (`make gls`) (outside CI, about 30 minutes) |
 
 Each simulation starts from a random register state drawn from its seed, except
 the gate-level runs, which start from x. CI installs what it uses (`.ci/run`)
@@ -91,6 +148,8 @@ The tools and their versions, and which tool runs each step, are listed in
 
 ## Measured results
 
+### HARQ back end
+
 | Target | Result | Limit | Measured by |
 | --- | --- | --- | --- |
 | decision after the last LLR of a burst, all four candidates failing and eight links ending bursts together | 22,522 cycles | 30,000 cycles | `make test` (`latency`) |
@@ -99,28 +158,29 @@ The tools and their versions, and which tool runs each step, are listed in
 | frames decoded within five transmissions, 10% of each erased in bursts, at the model's required Eb/N0 of -0.18 dB | 99.63% | at least 99% | `make ber` |
 | delivered payloads that differ from the one sent | none in 8,219 frames delivered on 60 seeds | none | `make regress` |
 | delivered payloads that differ from the one sent, CI random runs | none | none | `make test` |
-| RTL decoder against the bit-exact model | every frame equal (2,088 decodes, five rates, chase-combined frames, jobs offered during a decode), every decode step within its cycle budget plus refused reads | equal | `make test` (decoder list) |
+| RTL decoder against the bit-exact model | every frame equal (2,168 decodes, five rates, chase-combined frames, jobs offered during a decode), no candidate repeated within a decode, every decode step within its cycle budget plus refused reads | equal | `make test` (decoder list) |
+| list decoding of both models against an exhaustive search on short terminated frames | the four least-metric paths, in order, on all 252 frames of 12 to 22 steps | the four best paths | `make test` (`test-models`) |
 | line and branch coverage of the RTL | 99.6% lines, 99.1% branches, 113 of 113 cover bins | 90% | `make coverage` |
 | mutants | 27 of 30 killed by their tests, 3 proved equivalent with eqy, none waived | every row killed or proved equivalent, at most two waived | `make mutants-ci`, `make mutants-equiv` |
 | per-link counter saturation (late and NACK after 65,535 late bursts), MALFORMED and TX_ERROR | hold at 0xFFFF, no wrap | saturate | `make test-saturation`, `make test` (`regs_saturate`) |
-| setup slack of the synthesized netlist at 96 MHz, slow corner | +0.54 ns (119,883 cells, 5.69 mm² with 3.68 mm² of macros) | no negative slack | `make synth` |
-| layout of every unit at 96 MHz, slow and fast corners | every unit met, worst setup +1.98 ns (`enm_control`, slow), worst hold +0.125 ns (`enm_sbm`, fast), no router violation, no unrouted net | every net routed, no router violation, no negative setup or hold slack | `make pnr` |
-| whole block timed from the routed units | setup +2.08 ns (slow), hold +0.125 ns (fast) | no negative slack | `make pnr` |
-| netlist equivalence | RTL equal to the synthesized netlist (5,501 points, 23 macros compared at their pins), and each of the seven routed units equal to its synthesized module | equal, no undecided proof | `make pnr` (`pnr-equiv`) |
+| setup slack of the synthesized netlist at 96 MHz, slow corner | +0.82 ns (120,493 cells, 5.70 mm² with 3.68 mm² of macros) | no negative slack | `make synth` |
+| layout of every unit at 96 MHz, slow and fast corners | every unit met, worst setup +2.00 ns (`enm_sbm`, slow), worst hold +0.157 ns (`enm_vit_core`, fast), no router violation, no unrouted net | every net routed, no router violation, no negative setup or hold slack | `make pnr` |
+| whole block timed from the routed units | setup +2.005 ns (slow), hold +0.157 ns (fast) | no negative slack | `make pnr` |
+| netlist equivalence | RTL equal to the synthesized netlist (5,501 points, 23 macros compared at their pins, no x of the RTL taken as a don't-care), and each of the seven routed units equal to its synthesized module | equal, no undecided proof | `make pnr` (`pnr-equiv`) |
 | gate-level tests of the synthesized netlist from x | `smoke` and `harq_chase` (a NACK, then an ACK after a chase combine) pass, every control output known in every cycle after reset (11,772 and 29,799 cycles); a netlist with an x held on `irq` fails both checks | pass, every control output known after reset | `make pnr` (`gls`) |
 | formal proofs of the soft-buffer manager at reduced sizes | exclusive ownership, locks, decisions and their bounds proved unbounded; freeing after the lifetime proved unbounded at two buffers (49 cycles), bounded to 80 cycles from reset at four | every allocated buffer freed within its bound | `make formal` |
 
-Layout of the units at this revision, from `make pnr` (slacks in ns):
+Layout of the units at this release, from the steps of `make pnr` (slacks in ns):
 
 | Unit | Cells | Macros | Die (µm) | Utilization | Setup slow | Setup fast | Hold slow | Hold fast | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `enm_sbm` | 18,850 | 11 | 2300 x 2200 | 60.9% | +2.119 | +3.205 | +0.253 | +0.125 | 0 | 0 |
-| `enm_vit_core` | 43,842 | 7 | 1700 x 1600 | 50.7% | +3.797 | +5.748 | +0.336 | +0.166 | 0 | 0 |
-| `enm_transmit` | 36,301 | 1 | 1150 x 1100 | 56.1% | +3.432 | +3.793 | +0.292 | +0.177 | 0 | 0 |
-| `enm_list` | 30,754 | 0 | 999 x 999 | 51.2% | +3.604 | +3.812 | +0.280 | +0.182 | 0 | 0 |
-| `enm_feedback` | 24,490 | 0 | 881 x 881 | 50.4% | +3.550 | +3.786 | +0.293 | +0.192 | 0 | 0 |
-| `enm_ingest` | 1,931 | 4 | 800 x 700 | 45.4% | +3.013 | +3.570 | +0.254 | +0.188 | 0 | 0 |
-| `enm_control` | 1,250 | 0 | 243 x 243 | 40.0% | +1.982 | +3.147 | +0.417 | +0.195 | 0 | 0 |
+| `enm_sbm` | 19,449 | 11 | 2300 x 2200 | 60.9% | +2.002 | +3.211 | +0.331 | +0.191 | 0 | 0 |
+| `enm_vit_core` | 44,051 | 7 | 1700 x 1600 | 50.8% | +3.903 | +5.797 | +0.315 | +0.157 | 0 | 0 |
+| `enm_transmit` | 36,255 | 1 | 1150 x 1100 | 56.0% | +3.135 | +3.612 | +0.287 | +0.183 | 0 | 0 |
+| `enm_list` | 30,733 | 0 | 996 x 996 | 51.5% | +3.457 | +3.751 | +0.324 | +0.180 | 0 | 0 |
+| `enm_feedback` | 24,506 | 0 | 883 x 883 | 50.4% | +3.495 | +3.763 | +0.285 | +0.191 | 0 | 0 |
+| `enm_ingest` | 1,917 | 4 | 800 x 700 | 45.3% | +3.130 | +3.616 | +0.200 | +0.191 | 0 | 0 |
+| `enm_control` | 1,274 | 0 | 244 x 244 | 40.2% | +2.005 | +3.155 | +0.489 | +0.189 | 0 | 0 |
 
 The block is laid out unit by unit, each unit at full size, because the whole
 design (about 120,000 cells) is past the 40,000 cells up to which the
@@ -131,7 +191,39 @@ The per-rate error figures are in the code design section of the documents,
 the synthesis figures by unit in the synthesis section, the layouts by unit in
 the layout section and the proofs in the formal and netlist sections.
 
+`make regress` and `make test-saturation` were run on release 1.0 and not again
+on release 1.0.1, whose RTL changes are the manager's read of the received mask
+and the control unit's answer to an APB access phase after reset. The error
+rates of `make ber` were measured again on 1.0.1 and are unchanged.
+
+### Doppler front end
+
+| Target | Result | Limit | Measured by |
+| --- | --- | --- | --- |
+| every m_bb beat, counter and interrupt cause equal to the bit-exact model, no burst lost, duplicated or reordered | equal in all 49 top-level tests (bursts at five Doppler scales, every format class, both layouts, multipath, noise, clicks, busy, cut, overrun, enable, replica, wrap, resets, registers, random bursts) | equal | `make test` (`test-fe`) |
+| sync unit against the bit-exact model | every record, event and history count equal in 23 tests | equal | `make test` (`test-fe-sync`) |
+| input rate with bursts being output, largest replica | a beat every 960 cycles over 21,964 beats, two bursts output, none dropped | 960 cycles, none dropped | `make test` (`target_cycles`) |
+| header after the input sample that completes the second chirp's cluster, m_bb ready | 1,617 cycles | 8,000 cycles | `make test` (`target_cycles`) |
+| output sample rate while the data is in the ring, m_bb ready | one sample every 52 cycles at most | 64 cycles | `make test` (`target_cycles`) |
+| bursts synced at -12 dB in-band SNR, a uniform in +-4 x 10^-3 | 1,998 of 2,000 (99.90%) | at least 99% | `make fe-targets` |
+| fixed point against floating point, SNR for 99% synced | 0.00 dB (-12.64 dB for both) | at most 0.5 dB | `make fe-targets` |
+| false sync in 60 s of noise, and in 60 s of clicks 20 dB above the noise at 100 per second | none, none | none | `make fe-targets` |
+| data samples within 0.25 samples of their true position at -9 dB (FR-1) | 98.35% of synced bursts (floating-point model 98.40%) | at least 99% | `make fe-targets` (missed) |
+| ddc, resampler and rotator against the ideal baseband, true scale and start (FR-7) | -50.8 dB | at most -45 dB | `make fe-targets` |
+| decimating filter | 0.028 dB passband ripple, 64.3 dB rejection from 16 kHz | | `make fe-tables-report` |
+| interpolator alone, worst fraction, flat +-8 kHz band | -58.6 dB | | `make fe-tables-report` |
+| setup slack of the synthesized netlist at 96 MHz, slow corner | +0.31 ns (85,635 cells, 2.51 mm² with 1.14 mm² of macros), no endpoint below +0.3 ns | no negative slack | `make synth-fe` |
+| mutants of the front end | 25 of 30 killed by their tests, 2 proved equivalent with eqy (F05, F22), 2 waived (F07, F09), 1 survivor (F13) | every row killed or proved equivalent, at most two waived | `make mutants-fe-ci`, `make mutants-fe-equiv` |
+| line and branch coverage of the front end RTL | 99.1% lines, 99.1% branches, 11 of 11 cover points | 90% | `make coverage-fe` |
+
+`make fe-targets` runs with THRESHOLD = 1,100 and REF_RATIO = 26,090 (4 dB),
+the values a user would set for the default sweep, and prints every register
+it writes. The design review table of the front end (in `doc/fe`) names the
+test or run that covers each of its rows, with the outcome.
+
 ## Known issues
+
+### HARQ back end
 
 - The freeing of a buffer after its lifetime is proved unbounded only at two
   buffers (49 cycles, k-induction of length 33). At four buffers it is checked
@@ -144,33 +236,58 @@ the layout section and the proofs in the formal and netlist sections.
   timing of `make pnr` takes the wires between units as ideal and leaves the
   clock insertion delays of the units unbalanced. Sign-off DRC, LVS and metal
   fill are not part of `make pnr`.
-- The proof of the RTL against the synthesized netlist takes an x of the RTL as
-  any value. The only such x is the manager's read of a process's received
-  mask with the burst's increment number, which the ingest keeps below five
-  but no proof bounds. The elaboration check warns about this read and about
-  the 33-word path-buffer lanes, whose indices the design also bounds.
+- The elaboration check warns about the 33-word path-buffer lanes, whose
+  indices the design bounds.
 - The timing report of `make synth` moves by several tenths of a nanosecond
   between runs, and its worst paths (the manager's buffer ages and the per-link
   counter update of the feedback unit) keep about half a nanosecond. The
-  routed layouts keep at least 1.98 ns on every unit.
-- A later list path that merges back onto its parent's route offers the
-  parent's nodes again, so two candidates can start at the same node. In the
-  decoder list's noisy runs 5.0% of later candidates (105 of 2,106) start at an
-  earlier candidate's divergence node (`make test-decoder`). The reference
-  model does the same, so results stay bit-exact, and the error-rate targets
-  are met with this rule.
+  routed layouts keep at least 2.00 ns on every unit.
 - In decoder runs with random refused reads the budget check allows every
   refused cycle, although the decoder's word FIFO absorbs most of them. Only
   the runs that refuse the first read of each pass hold the decoder to within
   a cycle.
-- The manager testbench accepts either outcome within a few cycles where the
-  specification leaves an internal delay open (tick to age, configuration write
-  to use, flush visits), so a manager whose age comparison is off by one cycle
-  would pass it. The top-level race tests sweep the same races in steps of one
-  cycle but see only the ports.
+- The manager testbench predicts the exact cycle of every delay that the
+  manager's unit document fixes. Where the specification leaves the order free
+  (a flush visit or a timeout against a burst) it accepts either order, and it
+  does not predict the cycle of a flush visit or of a timeout.
 - Saturation is driven for MALFORMED, TX_ERROR and the late and NACK counters
   only. NOTICE_LOST needs 33 buffers held and timed out for every event, which
   is too long to drive to 65,535.
-- A reset in the middle of the random runs is not tested. An APB access whose
-  setup phase is in reset and whose access phase follows it is neither
-  specified nor tested.
+- A reset in the middle of the random runs is not tested.
+- The combine engine's length table gives 0 for increment numbers 5 to 7, so
+  a combine of such a burst would run past its buffer. The ingest discards
+  every such burst, so the manager relies on its neighbour here, and the case
+  is not simulated.
+
+### Doppler front end
+
+- The timing target of FR-1 is missed: 98.35% of synced bursts have every data
+  sample within 0.25 samples of its true position at -9 dB, against 99%
+  (`make fe-targets`). The floating-point model gives 98.40%, so the miss is
+  in the algorithm of the plan, not in the fixed-point arithmetic. Noise on the
+  two refined peaks sets the error, and the range-Doppler correction multiplies
+  the first peak's error by about 1.23 at the start of the data. Two settings
+  were measured: REF_RATIO at its reset value of 10 dB gives 97.95%, and 4 dB
+  gives the 98.35% above.
+- The reset values of THRESHOLD (1,638) and REF_RATIO (10 dB) are not those
+  that `make fe-targets` uses for the default sweep (1,100 and 4 dB). With a
+  reference ratio of 10 dB the sampled sidelobes of the default chirp, at
+  about -11 dB, can become the reference arrival in noise.
+- The front end is not laid out. It has no netlist equivalence proof, no
+  gate-level run, no hold timing and no formal proof of its ring rule, of its
+  record accounting or of a bound on a record's start. Its synthesized netlist
+  keeps +0.31 ns at the slow corner, and single paths were seen to move by 0.3
+  to 1 ns between builds with no change of their own RTL.
+- An APB access phase whose setup phase fell in reset completes normally in the
+  front end, while the HARQ back end answers it without effect. Both are
+  specified in the blocks' interface specifications.
+- The top-level tests do not check a counter clear or an interrupt cause clear
+  in the same cycle as an event, do not compare STATUS bit 0, and assume that
+  the input FIFO keeps the first four to eight beats of a back-to-back run of
+  twelve. Where a stalled burst is cut is checked only as a prefix of the
+  model's burst followed by the cut beat.
+- Mutant F13 survives. It widens the output unit's ready to the resampler so
+  that ready can be high while valid is low. No transfer changes, but the data
+  fields of m_bb differ while its valid is low, so the row is not equivalent
+  at the ports and has no test that fails on it. Rows F07 and F09 are waived
+  with their reasons in the front end's mutant table.
