@@ -44,9 +44,9 @@ or a wall-clock time-out is reported as such and is never a kill.
 
 ``make mutants-fe-ci`` runs every row marked ``ci``, which is every row of the
 table. Rows expected ``equivalent`` or ``waived`` are listed as not run, and a
-row expected to survive is run and must survive. The target fails when a row expected to be killed survives, when a row proved
-equivalent is killed, or when a row ends in a build error, a missing line or a
-time-out. Each killing test was chosen as the shortest test of the list that
+row expected to survive is run and must survive. The target fails when a row
+expected to be killed survives, when a row proved equivalent is killed, or when
+a row ends in a build error, a missing line or a time-out. Each killing test was chosen as the shortest test of the list that
 kills its row. The whole run took 1 minute 54 seconds on two jobs, with 4
 minutes 42 seconds of processor time, so on eight jobs it is bound by its
 longest row (under a minute). The eight-job figure is an estimate.
@@ -85,8 +85,8 @@ Outcomes
    * - F05
      - resamp
      - control
-     - survived
-     - clear of ``w_valid`` on a flush, proof not finished, see below
+     - equivalent
+     - clear of ``w_valid`` on a flush, see below
    * - F06
      - ddc
      - control
@@ -237,9 +237,9 @@ F22 changes the class index of a format register access from
 ``(paddr - RegFormatBase) >> 4`` to ``(paddr + RegFormatBase) >> 4``. The index
 is three bits wide and ``RegFormatBase >> 4`` is 8, so both give the same index
 for every address. The proof is combinational on ``enm_fe_control``, and the
-partition of ``format_idx`` is pinned to the SMT strategy. It takes 2.5 minutes
-on two jobs. The configuration fails, as it must, when the new text adds one
-more class stride (``+ 12'd16``).
+partition of ``format_idx`` is pinned to the SMT strategy. It takes 2 minutes
+20 seconds on two jobs. The configuration fails, as it must, when the new text
+adds one more class stride (``+ 12'd16``).
 
 F05 makes the interpolator clear ``w_valid`` on a flush only when reset is
 asserted too. A flush resets the Horner state to idle and empties the tap sum
@@ -263,10 +263,13 @@ sample is started. The unpinned partitions are proved by the SAT strategy.
 Earlier configurations, with flush a free input or without the reset cycles,
 failed on traces that the resampler cannot produce (a flush of one cycle, and a
 reset of one cycle with flush low), which shows that the wrapper's shape is
-what the proof rests on. The proof of this configuration did not finish at
-this revision (one run was stopped at 15 minutes, and a later one was still
-running after 40), so it is undecided, F05 stands in the table as a survivor,
-and ``make mutants-fe-equiv`` proves F22 alone.
+what the proof rests on. The proof of F05 took 78 minutes on two jobs (150
+minutes of processor time), most of it in the 16 partitions that hold the
+multipliers of the Horner steps, and every one of its 40 pinned partitions was
+proved. Two earlier runs were stopped before the end, one by the script's
+default time limit of 15 minutes, so the script now allows three hours. The
+configuration was not checked against a fault that changes the outputs,
+because every such run repeats the slow partitions.
 
 Rows not proved and not killed
 ------------------------------
@@ -335,17 +338,16 @@ UNPAIRED count. The generator checks that the model counts the one UNPAIRED.
 What was run
 ------------
 
-Every row was run on this revision with ``python3 scripts/mutants.py run
---block fe --all`` on three jobs, each against the test the table named then.
-Eight rows survived (F04, F05, F07, F08, F09, F13, F17 and F22). The survivors
-were then run against other tests of the list, which gave the kills of F04 and
-F08, and F17 against the new test. The rows whose test was
-``random_bursts`` (three seeds) were run against ``multipath_rising`` and
-``burst_a0``. Both kill each of them, and the rows now name
-``multipath_rising``, the shorter. ``make mutants-fe-ci`` then gave 26 rows as
-expected and four failures, F05, F07, F09 and F13, whose expectations were set
-afterwards. With the table filled, ``make mutants-fe-ci`` passed on two jobs:
-25 rows killed, F13 survived as expected, and F05, F07, F09 and F22 listed as
-not run. F05 was then set to survived, because its proof had not
-finished, and it runs against ``burst_ap4``, which it survives.
-
+Every row was first run with ``python3 scripts/mutants.py run --block fe
+--all`` on three jobs, each against the test the table named then, on the RTL
+as it stood before the timing changes of this revision. Eight rows survived
+(F04, F05, F07, F08, F09, F13, F17 and F22). The survivors were then run
+against other tests of the list, which gave the kills of F04 and F08, and F17
+against the new test. The rows whose test was ``random_bursts`` (three seeds)
+were run against ``multipath_rising`` and ``burst_a0``. Both kill each of them,
+and the rows now name ``multipath_rising``, the shorter. A first ``make
+mutants-fe-ci`` gave 26 rows as expected and four failures, F05, F07, F09 and
+F13, whose expectations were set afterwards. With the table filled and on the
+final RTL, ``make mutants-fe-ci`` passed on two jobs: 25 rows killed, F13
+survived as expected, and F05, F07, F09 and F22 listed as not run. F05 stood as
+a survivor while its proof ran, and against ``burst_ap4`` it survives.

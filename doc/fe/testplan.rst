@@ -256,6 +256,18 @@ than one is allowed.
      - Three bursts with a random replica length, class, a, SNR, up to two
        echoes, layout, CLUSTER_SPAN and m_bb readiness
      -
+   * - corr_saturation
+     - The correlator output driven to its positive limit by a saturated ddc
+       and a replica of (-128, -128); the one arrival ages out as UNPAIRED
+     -
+   * - multipath_many
+     - A weak first path below REF_RATIO and eleven later paths, so the
+       reference scan skips a candidate and the candidate store fills
+     - FR-3
+   * - saturated_pair
+     - Two saturated plateaus pair, so the fraction of each arrival time is
+       clamped at one half
+     - FR-4
 
 In every test with bursts IRQ_ENABLE is 0x1F, so that the final read of
 IRQ_STATUS also checks ``irq``.
@@ -325,9 +337,9 @@ beat, a full burst, a reset during a burst, a ``pslverr`` answer and a rising
    * - cluster extended past its span
      - multipath_rising
 
-Line and branch coverage of the front end in Verilator is not yet measured:
-``make coverage`` runs the HARQ list only, and the front end's tests need the
-generator to run before each simulation.
+Line and branch coverage of the front end and the cover points of its
+checkers are measured in Verilator by ``make coverage-fe``, described in the
+Front end coverage document.
 
 Not covered
 -----------

@@ -213,7 +213,7 @@ rates of `make ber` were measured again on 1.0.1 and are unchanged.
 | decimating filter | 0.028 dB passband ripple, 64.3 dB rejection from 16 kHz | | `make fe-tables-report` |
 | interpolator alone, worst fraction, flat +-8 kHz band | -58.6 dB | | `make fe-tables-report` |
 | setup slack of the synthesized netlist at 96 MHz, slow corner | +0.31 ns (85,635 cells, 2.51 mm² with 1.14 mm² of macros), no endpoint below +0.3 ns | no negative slack | `make synth-fe` |
-| mutants of the front end | 25 of 30 killed by their tests, 1 proved equivalent with eqy (F22), 2 waived (F07, F09), 2 survivors (F05, F13) | every row killed or proved equivalent, at most two waived | `make mutants-fe-ci`, `make mutants-fe-equiv` |
+| mutants of the front end | 25 of 30 killed by their tests, 2 proved equivalent with eqy (F05, F22), 2 waived (F07, F09), 1 survivor (F13) | every row killed or proved equivalent, at most two waived | `make mutants-fe-ci`, `make mutants-fe-equiv` |
 | line and branch coverage of the front end RTL | 99.1% lines, 99.1% branches, 11 of 11 cover points | 90% | `make coverage-fe` |
 
 `make fe-targets` runs with THRESHOLD = 1,100 and REF_RATIO = 26,090 (4 dB),
@@ -286,10 +286,6 @@ test or run that covers each of its rows, with the outcome.
   the input FIFO keeps the first four to eight beats of a back-to-back run of
   twelve. Where a stalled burst is cut is checked only as a prefix of the
   model's burst followed by the cut beat.
-- Mutant F05 survives. It keeps the interpolator's result flag through a flush
-  unless reset is asserted too. The resampler holds a flush long enough for
-  the stale result to be dropped, but the eqy proof of that did not finish, so
-  the row is not claimed equivalent.
 - Mutant F13 survives. It widens the output unit's ready to the resampler so
   that ready can be high while valid is low. No transfer changes, but the data
   fields of m_bb differ while its valid is low, so the row is not equivalent
