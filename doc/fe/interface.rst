@@ -232,7 +232,7 @@ is ignored. A write takes effect in the cycle after its access phase.
    * - 0x010
      - THRESHOLD
      - RW
-     - 1638
+     - 1100
      - bits 15:0, normalized metric threshold times :math:`2^{16}`
    * - 0x014
      - DOPPLER_TOL
@@ -274,7 +274,7 @@ is ignored. A write takes effect in the cycle after its access phase.
    * - 0x030
      - REF_RATIO
      - RW
-     - 6554
+     - 26090
      - bits 15:0, reference arrival power ratio times :math:`2^{16}`
    * - 0x034
      - SAMPLE_COUNT

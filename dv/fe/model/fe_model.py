@@ -242,11 +242,11 @@ def corr_stage(samples_i, samples_q, replica_i, replica_q, threshold, reference_
 @dataclass
 class Settings:
     carrier: int = 0x40000000
-    threshold: int = 1638
+    threshold: int = 1100
     doppler_tol: int = 4211
     replica_k: int = 1024
     cluster_span: int = 480
-    ref_ratio: int = 6554
+    ref_ratio: int = 26090
     format_d: list = field(default_factory=lambda: [4096] + [0] * (CLASSES - 1))
     format_l: list = field(default_factory=lambda: [64] + [0] * (CLASSES - 1))
     format_n: list = field(default_factory=lambda: [2944] + [0] * (CLASSES - 1))

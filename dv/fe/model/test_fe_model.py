@@ -373,7 +373,9 @@ def test_fr2_multipath_burst_at_negative_doppler():
 def test_chirps_ahead_layout():
     stream, chirp, fmt = fs.burst_stream(scale=3e-3, layout="ahead", replica_length=256, seed=13,
                                          fmt=fs.Format(1024, 0, 1500))
-    model = configured_model(chirp, FORMAT_D0=fmt.spacing, FORMAT_L0=fmt.offset, FORMAT_N0=fmt.length)
+    # a 256-entry replica needs a higher normalized threshold than the default sweep's
+    model = configured_model(chirp, THRESHOLD=1638, FORMAT_D0=fmt.spacing, FORMAT_L0=fmt.offset,
+                             FORMAT_N0=fmt.length)
     model.run(stream.samples)
     (burst,) = model.bursts
     positions = (burst.record.start * 2**14 + np.arange(fmt.length) * burst.record.step) / 2**30
@@ -412,7 +414,7 @@ def test_stalled_output_gives_busy_and_cuts():
 
 def test_registers_and_errors():
     model = fm.FeModel()
-    assert model.read("VERSION") == 0x100 and model.read("THRESHOLD") == 1638
+    assert model.read("VERSION") == 0x100 and model.read("THRESHOLD") == 1100
     assert not model.write("VERSION", 1)
     assert not model.write(0x08C, 1) and not model.write(0x002, 1)
     assert not model.write("CTRL", 1)

@@ -112,12 +112,12 @@ package enm_fe_pkg;
 
   // reset values
   localparam logic [PhaseW-1:0] CarrierReset = 32'h4000_0000;
-  localparam logic [ThreshW-1:0] ThresholdReset = 16'd1638;
+  localparam logic [ThreshW-1:0] ThresholdReset = 16'd1100;
   localparam logic [TolW-1:0] DopplerTolReset = 16'd4211;
   localparam logic [RepLenW-1:0] ReplicaLenReset = 11'd64;
   localparam logic [KW-1:0] ReplicaKReset = 16'd1024;
   localparam logic [SpanW-1:0] ClusterSpanReset = 16'd480;
-  localparam logic [RatioW-1:0] RefRatioReset = 16'd6554;
+  localparam logic [RatioW-1:0] RefRatioReset = 16'd26090;
   localparam logic [SpacingW-1:0] Class0SpacingReset = 13'd4096;
   localparam logic [OffsetW-1:0] Class0OffsetReset = 16'd64;
   localparam logic [LengthW-1:0] Class0LengthReset = 16'd2944;
