@@ -108,8 +108,48 @@ samples is dropped, counts in OVERRUN and raises the OVERRUN interrupt cause.
 A beat is dropped when the FIFO holds four samples in its cycle, even if a
 sample leaves the FIFO in the same cycle. The block is built for a beat every
 960 cycles or more. Nothing else limits the
-spacing of beats, and beats closer than that can fill the FIFO when the
-correlator is behind.
+spacing of beats, and beats closer than that can fill the FIFO.
+
+The ddc takes the samples out of the FIFO one at a time in arrival order. The
+FIFO holds, in a cycle, the beats kept before that cycle less the samples
+taken before it, so a beat kept in cycle :math:`a` can be taken from cycle
+:math:`a + 1`. The ddc takes a sample in every cycle in which the FIFO holds
+one and the ddc is free. After it takes the :math:`k`-th kept beat since
+reset in cycle :math:`p`, it is free again as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat taken
+     - Free again
+   * - :math:`k` not a multiple of 4
+     - from cycle :math:`p + 18`
+   * - :math:`k` a multiple of 4, which completes a baseband sample
+     - from the cycle after the ring accepts that sample. The sample is
+       offered to the ring from cycle :math:`p + 73`.
+
+The ring accepts a sample with an even count in the first cycle in which it
+is offered. A sample with an odd count is accepted only in a write slot,
+which is every fourth cycle (cycles 1, 5, 9 and so on, counting the first
+cycle after reset as cycle 0), so it waits up to 3 cycles. Neither ENABLE nor
+a SAMPLE_COUNT write changes :math:`k` or the slots. With STATUS bit 0 clear,
+the beats kept therefore follow from their arrival cycles and the sample
+counts alone. For example, when beats arrive in every cycle from cycle
+:math:`a` on, the FIFO is empty and the ddc is free, the beats in :math:`a`
+to :math:`a + 4` are kept and those in :math:`a + 5` to :math:`a + 19` are
+dropped, provided the beat taken in :math:`a + 1` does not complete a
+baseband sample. The second sample is taken in :math:`a + 19`, which makes
+room from :math:`a + 20`.
+
+While STATUS bit 0 is set, the ring also waits with a sample while the
+correlator has not yet taken the previous baseband sample for processing. The
+correlator takes a sample when it has finished the one before, which needs
+about :math:`R + 40` cycles for a replica length :math:`R` and can wait for
+the sync unit, which spends about 500 cycles on each cluster completion
+(microarchitecture document, section "Cycle budget"). This wait cannot be
+seen at the ports, so an exact test of which beats are kept either keeps
+STATUS bit 0 clear or spaces the baseband samples so that the correlator is
+idle when each one is offered.
 
 The baseband samples are numbered by a 32-bit sample count. The first
 baseband sample after reset has count 0, and each later one the next count,
@@ -184,6 +224,43 @@ burst delivered in full is never followed by such a beat. Bursts are output in t
 their second chirps were found, and no sample beat is repeated or skipped
 inside a burst. ``m_bb_tvalid`` follows the AXI4-Stream rules: once high it
 stays high with stable data until accepted.
+
+Cut bursts
+----------
+
+The resampler applies the ring rule to each sample of a burst once, when the
+sample enters its interpolation window. Output :math:`j` uses the samples
+:math:`i_j - T/2 + 1` to :math:`i_j + T/2`, where :math:`i_j` is the integer
+part of :math:`P_j` (fixed-point section, "Resampling"), and the window takes
+the :math:`i_{j+1} - i_j` new samples of output :math:`j + 1` after output
+:math:`j` has started. A burst is cut when a sample that must enter the
+window fails the ring rule at that time. Samples already in the window are
+not checked again, so a stalled ``m_bb`` alone never cuts a burst while it is
+stalled, and the cut shows after the stall ends.
+
+While ``m_bb_tready`` is low the block keeps computing until it holds, besides
+the beat waiting on ``m_bb``, four further samples of the burst and the full
+window of the next output. When the burst's samples are already in the ring,
+this takes at most 500 cycles from the start of the stall. Let :math:`q` be the number of beats of the burst
+(header beats included) accepted before ``m_bb_tready`` fell for the stall,
+:math:`D = \max(q, 7) - 3`, and :math:`z` be 1 when output :math:`D + 1`
+needs no new sample (:math:`i_{D+1} = i_D`) and 0 otherwise. Suppose that the
+samples up to :math:`i_D + T/2` entered the window while they were readable
+and that sample :math:`i_D + T/2 + 1` has been overwritten when it is needed
+after the stall. Then:
+
+* the burst is delivered in full when :math:`N \leq D + 1 + z`,
+* otherwise it is cut, and its cut beat carries a count :math:`d` with
+  :math:`D - 1 \leq d \leq D + z`,
+* with ``m_bb_tready`` high in every cycle from the end of the stall until
+  the cut beat is accepted, :math:`d = D + z` exactly.
+
+Between these bounds the count depends on the resampler's internal timing
+after the stall and is not specified. For example, a stall that begins after
+beat 12 of a burst (:math:`q = 13`) and lasts until the whole burst has been
+overwritten ends, with ``m_bb_tready`` high after it, with samples 0 to 9 and
+a cut beat with :math:`d = 10`, or with samples 0 to 10 and :math:`d = 11`
+when :math:`i_{11} = i_{10}`.
 
 Registers
 ---------
@@ -346,12 +423,6 @@ is ignored. A write takes effect in the cycle after its access phase.
      - 2944 (c = 0), 0
      - bits 15:0, number of output samples :math:`N`, 1 to 65,535
 
-The five counters are 16 bits, saturate at 0xFFFF and are cleared by
-COUNTER_CLEAR. A clear and an event of the same counter in one cycle leave the
-counter at zero. An interrupt cause is set by its event and cleared by writing
-a one to its IRQ_STATUS bit. An event in the cycle of the clear leaves the
-cause set.
-
 Illegal writes, answered with ``pslverr``:
 
 .. list-table::
@@ -415,24 +486,134 @@ computed from the registers at that time.
 Records wait in a queue of two. A record leaves the queue when the resampler
 takes it to start its burst, so two records can wait while a third is output.
 
+Counters and interrupt
+----------------------
+
+The five counters are 16 bits wide and saturate at 0xFFFF. Each counts the
+events listed below, and the interrupt cause of the same name (SYNC for SYNCS)
+is set by every event that the counter counts. A counter is cleared by a
+COUNTER_CLEAR write of a one to its bit, and a cause by an IRQ_STATUS write
+of a one to its bit. CUT counts two in one cycle when a burst is cut, or a
+taken record is dropped, in the same cycle as a queued record is dropped.
+
+Every event is seen by the control unit in one cycle, called its event cycle
+:math:`e` below. The counter and the cause change in cycle :math:`e + 1`, the
+first cycle in which a read returns the new values. ``irq`` is driven by a
+register and equals, in every cycle, the OR of IRQ_STATUS AND IRQ_ENABLE as a
+read in the same cycle returns them. It therefore rises in cycle :math:`e + 1`
+for an event of an enabled cause that was clear, and a write of IRQ_STATUS or
+IRQ_ENABLE whose access phase is in cycle :math:`t` changes it in cycle
+:math:`t + 1`.
+
+A clear acts in the cycle after its access phase, like every write, and meets
+an event of the same counter or cause as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access phase of the clear
+     - Counter (COUNTER_CLEAR)
+     - Cause (IRQ_STATUS)
+   * - cycle :math:`t` before :math:`e`
+     - zero from :math:`t + 1`, the event counted from :math:`e + 1`
+     - clear from :math:`t + 1`, set again from :math:`e + 1`
+   * - cycle :math:`e`
+     - zero from :math:`e + 1`, the event is not counted
+     - set from :math:`e + 1`, the event is not lost
+   * - cycle :math:`t` after :math:`e`
+     - the event counted in :math:`e + 1`, zero from :math:`t + 1`
+     - set in :math:`e + 1`, clear from :math:`t + 1`
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - Counter
+     - Event
+     - Event cycle :math:`e`
+   * - SYNCS
+     - a record enters the queue
+     - STATUS bits 2:1 count the record from cycle :math:`e`. When the
+       resampler and the output unit are idle and ``m_bb_tready`` is high,
+       the first header beat of its burst is valid from cycle :math:`e + 4`.
+   * - UNPAIRED
+     - a cluster leaves the history without a pair
+     - seen at the ports only through ``irq`` or a read
+   * - BUSY
+     - a pairing is dropped because the queue holds two records
+     - seen at the ports only through ``irq`` or a read
+   * - CUT
+     - a queued record is dropped, a record is dropped by the resampler
+       before its start beat, or a burst is cut
+     - For ENABLE cleared by a write with its access phase in cycle
+       :math:`w`: the queued records in :math:`w + 2` and :math:`w + 3`
+       (head first), a record that the resampler takes in cycle :math:`w`
+       in :math:`w + 2`, and a burst in progress in :math:`w + 3` or later,
+       once the resampler's beat register is free. A cut burst's
+       event cycle is at least one cycle before its cut beat is valid on
+       ``m_bb``.
+   * - OVERRUN
+     - a converter beat is dropped
+     - the cycle after the dropped beat, so OVERRUN and its cause change
+       two cycles after the beat
+
+The cycle of every event depends only on the reset, the converter beats,
+``m_bb_tready`` and the register writes other than IRQ_STATUS, IRQ_ENABLE and
+COUNTER_CLEAR. Reads and those three writes never move an event, so a test can
+find the event cycle of an enabled cause as the cycle before ``irq`` rises,
+and a rerun of the same stimulus with a clear added in that cycle meets the
+event.
+
 Detection
 ---------
 
 Setting ENABLE starts a measurement of the replica energy over REPLICA_LEN
-entries. Detection starts with the first baseband sample written to the ring
-after the measurement ends, and the correlator processes every sample from
-then on whose window is complete in the ring (FILL at least REPLICA_LEN when
-the sample is written). STATUS bit 0 is high while samples are processed.
+entries, which takes :math:`R + 10` cycles for a replica length :math:`R` and
+uses no baseband sample. STATUS bit 0 (detection active) is set when the
+measurement ends. If the write that sets ENABLE has its access phase in cycle
+:math:`w`, STATUS bit 0 reads one from cycle :math:`w + R + 10`, whatever the
+converter beats and FILL. A write that leaves ENABLE set does not restart the
+measurement. If the write that clears ENABLE has its access phase in cycle
+:math:`c`, STATUS bit 0 reads zero from cycle :math:`c + 1`, also when it
+comes before the measurement has ended.
+
+While STATUS bit 0 is set, the correlator processes every baseband sample
+written to the ring whose window is complete, that is with FILL at least
+REPLICA_LEN in the cycle the sample is written (FILL then counts the sample).
+A sample is written in the cycle after the ring accepts it (section
+"Converter stream"), so the first sample that can be processed is the first
+one accepted in cycle :math:`w + R + 9` or later. A sample accepted earlier
+is never processed.
+
+In terms of converter beats, with beats at least 960 cycles apart, a
+baseband sample whose last input beat arrives in cycle :math:`a` is accepted
+in cycle :math:`a + 74 + s`, where :math:`s` is 0 for an even sample count and
+for an odd count the wait (0 to 3 cycles) for the ring's write slot, given in
+section "Converter stream". It is therefore a candidate for processing when
+:math:`a + s \geq w + R - 65`.
 
 Clearing ENABLE stops detection at once, and a correlator result not yet
 taken by the sync unit is dropped. The open cluster and the history are
 cleared without counting, a burst in progress is cut (its cut beat follows the
 samples already delivered), and every queued record is dropped. The cut burst and
-each dropped record count in CUT and raise the CUT cause. A record that the resampler has taken but whose start beat it has
-not yet passed on is dropped without output and counted in CUT. A burst whose
+each dropped record count in CUT and raise the CUT cause. A record that the
+resampler takes in the cycle of the write's access phase has no start beat
+yet, so it is dropped without output and counted in CUT. A burst whose
 last sample has already been passed on to the output is complete and is not
 cut. A pairing in progress when ENABLE is cleared is abandoned
 without a record or a count. The sequence number keeps its value.
+
+The cut burst keeps the samples that have reached the resampler's beat
+register by cycle :math:`w + 1`, where :math:`w` is the access phase of the
+write, and loses those still in the interpolator or its queue. Besides the
+sample beats accepted on ``m_bb`` up to cycle :math:`w + 1`, say :math:`a` of
+them, the block holds at most three such samples (the beat waiting on
+``m_bb``, one in the rotator and one in the beat register), or two while a
+header beat is still waiting. The cut beat therefore carries a count
+:math:`d` with :math:`a \leq d \leq a + 3`, or :math:`d \leq 2` when a
+header beat is waiting. If ``m_bb_tready`` has been low since :math:`q` beats
+of the burst were accepted and the block has filled as described in section
+"Cut bursts" before cycle :math:`w`, then :math:`d = \max(q, 7) - 5`
+exactly.
 
 Errors and corner cases
 -----------------------
@@ -459,8 +640,9 @@ Errors and corner cases
    * - queued record whose first needed sample is overwritten when it reaches
        the head
      - dropped without output, CUT counted, CUT cause
-   * - resampler needs a sample already overwritten (the oldest sample
-       :math:`i - T/2 + 1` of its next output fails the ring rule)
+   * - resampler needs a sample already overwritten (a sample that must
+       enter the interpolation window fails the ring rule, section "Cut
+       bursts")
      - burst cut (cut beat), CUT counted, CUT cause
    * - resampler needs a sample not yet written
      - waits
@@ -475,5 +657,12 @@ input FIFO, the filter delay line, the NCO phase, the ring fill, the replica
 count, the history, the open cluster and the queue, and ends any burst without
 a cut beat. Neither RAM is cleared: the ring fill and REPLICA_COUNT bound what
 may be read. ``s_adc_tready`` is low in reset, and in the first cycle after
-reset a beat is accepted. An APB access phase in the first cycle after reset
-completes normally, whether or not its setup phase was seen.
+reset a beat is accepted.
+
+``pready`` is low in reset, so no APB access completes in reset and an access
+in progress waits for the first cycle after it. An access phase counts only
+when the cycle before it was its setup phase and out of reset. An access whose
+setup phase fell in reset, or whose access phase had begun when reset was
+asserted, therefore completes in the first cycle after reset with ``pready``
+high and ``pslverr`` low, reads zero and changes nothing. An access whose
+setup phase is in the first cycle after reset is a normal access.

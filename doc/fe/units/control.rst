@@ -37,5 +37,8 @@ Reset
 Reset loads every register with its reset value, including format class 0
 (spacing 4,096, offset 64, length 2,944), clears the counters and the
 interrupt status, and holds ``pready`` low, so no access completes in reset.
-The first cycle after reset decodes an access phase normally, whether or not
-its setup phase was seen.
+A flag registered from ``psel`` and not ``penable`` marks a setup phase seen
+out of reset, and it is cleared by reset. An access phase without it is
+answered like an access in reset: in the first cycle after reset it completes
+with ``pslverr`` low and ``prdata`` zero, and it writes nothing, loads no
+replica entry or sample count and clears no counter or cause.

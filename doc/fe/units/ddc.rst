@@ -106,14 +106,20 @@ The counts below are from the cycle in which a sample leaves the FIFO.
      - 18
    * - filter pass, one tap a cycle on both rails
      - 19 to 66
-   * - ``bb.valid`` rises with the baseband sample
+   * - filter result registered (``filter_done``)
      - 72
+   * - ``bb.valid`` rises with the baseband sample
+     - 73
+   * - next sample may leave the FIFO, when ``bb.ready`` is high at 73
+     - 74
 
 A beat that finds the FIFO empty and the unit idle leaves the FIFO in the
 next cycle. With a full FIFO and ``bb.ready`` high, a baseband sample takes
-127 cycles (three samples of 18 cycles and one of 72, plus the cycle in which
-the output empties), well inside the 3,840 cycles of four input samples at
-the design rate. These counts follow from the pipeline.
+128 cycles (three samples of 18 cycles and one of 74), well inside the 3,840
+cycles of four input samples at the design rate. ``bb.ready`` is high at
+once for an even count, while an odd count waits for the ring's write slot,
+so the fourth sample of a group can take up to 77 cycles. These counts
+follow from the pipeline.
 
 Input FIFO and OVERRUN
 ----------------------

@@ -242,6 +242,18 @@ then finished, and the unit returns to idle once the cut beat has been taken
 and no read is in flight. ``burst_busy`` (STATUS bit 7) is high from the
 cycle after a record is taken until the unit is idle again.
 
+A long stall of ``m_bb`` fills the unit: the beat register holds one sample,
+the output queue two, and the window holds the samples of the next output,
+which cannot start while two results wait. Samples in the window are not
+checked again, so the stall itself cuts nothing. After the stall that output
+starts once the queue has room, and the window asks for its next sample when
+the output's taps have issued, 50 cycles later. A cut found then flushes that
+output, while the queue has normally passed its second result to the beat
+register by that time. If the next output needs no new sample, it starts at
+once instead and the earlier one reaches the beat register before the cut.
+The interface specification (section "Cut bursts") gives the resulting
+counts.
+
 Reset
 -----
 

@@ -36,11 +36,23 @@ module enm_fe_top_chk (
   default disable iff (!rst_n);
 
   logic access;
+  logic setup_q;
+  logic counted;
   logic bb_beat;
   logic unused;
   assign unused  = ^{pwdata[31:NumCauses], pstrb[3:1]};
   assign access  = psel && penable;
+  assign counted = access && setup_q;
   assign bb_beat = m_bb_tvalid && m_bb_tready;
+
+  // an access phase counts only after a setup phase seen out of reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_q <= 1'b0;
+    end else begin
+      setup_q <= psel && !penable;
+    end
+  end
 
   // burst position of the next m_bb beat
   logic        in_burst_q;
@@ -78,7 +90,7 @@ module enm_fe_top_chk (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_enable_q <= '0;
-    end else if (access && pwrite && pready && !pslverr && paddr == IrqEnableAddr && pstrb[0]) begin
+    end else if (counted && pwrite && !pslverr && paddr == IrqEnableAddr && pstrb[0]) begin
       irq_enable_q <= pwdata[NumCauses-1:0];
     end
   end
@@ -154,6 +166,13 @@ module enm_fe_top_chk (
   assert property (@(posedge clk) disable iff (1'b0) rst_n |-> pready)
   else $error("pready low out of reset");
 
+  // sampled reset in the antecedent, so that an access held through reset is checked in the
+  // first cycle after it and not at the release edge
+  a_apb_setup_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0)
+      rst_n && access && !setup_q |-> pready && !pslverr && prdata == '0)
+  else $error("access phase after a setup phase in reset not answered as an access in reset");
+
   a_apb_error_in_access :
   assert property (pslverr |-> access)
   else $error("pslverr outside an access phase");
@@ -179,12 +198,11 @@ module enm_fe_top_chk (
   assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !irq)
   else $error("irq high in reset");
 
+  // irq is registered from the values that the registers take, so it matches a read in
+  // its own cycle
   a_irq_follows_status :
-  assert property (access && !pwrite && !pslverr && paddr == IrqStatusAddr |=> irq == |($past(
-      prdata[NumCauses-1:0]
-  ) & $past(
-      irq_enable_q
-  )))
+  assert property (counted && !pwrite && !pslverr && paddr == IrqStatusAddr |->
+      irq == |(prdata[NumCauses-1:0] & irq_enable_q))
   else $error("irq differs from IRQ_STATUS and IRQ_ENABLE as read");
 
   // cover points
@@ -196,6 +214,8 @@ module enm_fe_top_chk (
   cover property (bb_beat && m_bb_tlast && !cut_beat);
   c_bb_reset_in_burst :
   cover property (@(posedge clk) disable iff (1'b0) in_burst_q && !rst_n);
+  c_apb_setup_in_reset :
+  cover property (@(posedge clk) disable iff (1'b0) rst_n && access && !setup_q);
   c_apb_error :
   cover property (access && pslverr);
   c_irq :

@@ -42,6 +42,7 @@ module enm_fe_control
   logic irq_q;
 
   // access decode
+  logic setup_q;
   logic access;
   logic wr_access;
   logic aligned;
@@ -86,7 +87,17 @@ module enm_fe_control
 
   assign unused_prot = ^pprot;
 
-  assign access = psel && penable && rst_n;
+  // An access phase counts only after a setup phase seen out of reset. The one that follows a
+  // setup phase in reset completes in the first cycle after it, reads zero and changes nothing.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_q <= 1'b0;
+    end else begin
+      setup_q <= psel && !penable;
+    end
+  end
+
+  assign access = psel && penable && rst_n && setup_q;
   assign wr_access = access && pwrite;
   assign aligned = (paddr[1:0] == 2'b00);
 
