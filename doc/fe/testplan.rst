@@ -32,21 +32,32 @@ and ``$error``.
    * - stimulus player
      - Reads ``stimulus.txt`` line by line. It plays each converter beat at
        its own spacing from the beat before, so back-to-back beats (overrun)
-       and the 960-cycle rate are exact. It also issues register accesses,
-       resets, sink modes, output triggers, target requests and the final
-       check in file order.
+       and the 960-cycle rate are exact, and can hold the next beat until
+       its cycle number after reset has a given value modulo 4. It also
+       issues register accesses, resets, sink modes, output triggers, target
+       requests and the final check in file order.
+   * - irq marks and timed writes
+     - A mark records the first cycle, counted from the end of reset, in
+       which ``irq`` is high. A timed write has its access phase a given
+       number of cycles after a mark of an earlier run, in the same count
+       from the end of its own reset, and fails the test when the APB is
+       busy in that cycle.
    * - converter driver
      - Offers each beat for one cycle, as a converter that cannot wait, and
        flags a beat refused out of reset.
    * - APB host
      - Setup and access phases, byte strobes, random ``pprot`` and a
-       ``pslverr`` check against the model. A reset can end with the setup
-       phase of an access, so that its access phase falls in the first cycle
-       after reset.
+       ``pslverr`` check against the model. An access can cross the end of a
+       reset in two ways: its setup phase in the last reset cycle, or its
+       access phase from the cycle in which reset is asserted. Either must
+       complete in the first cycle after reset with ``pready`` high,
+       ``pslverr`` low and, for a read, zero data, compared in four states.
    * - demodulator sink
      - Drives ``m_bb_tready`` always high, at random with a given percentage,
        or low for a window. A window can be opened by an output beat (a
-       trigger on beat k of burst b) and closed by the stimulus.
+       trigger on beat k of burst b), in which case ``m_bb_tready`` is low
+       from the next cycle and exactly k + 1 beats of the burst were
+       accepted, and closed by the stimulus.
    * - monitor
      - Collects the bursts seen on ``m_bb`` with the cycle of every beat,
        closes a burst on TLAST or on reset, and fires the output triggers
@@ -54,7 +65,8 @@ and ``$error``.
    * - scoreboard
      - Reads the five counters and IRQ_STATUS over APB after the stimulus,
        and takes the first allowed outcome that fits the bursts seen, the
-       counters and IRQ_STATUS together.
+       counters and IRQ_STATUS together. It keeps ENABLE and REPLICA_LEN as
+       written and the cycle of the write that set ENABLE, for STATUS bit 0.
    * - port checker
      - ``dv/fe/bind/enm_fe_top_chk.sv``, bound to ``enm_fe_top``: the stream
        rules on both ports, the APB response rules and the interrupt.
@@ -71,15 +83,30 @@ Every test applies these checks:
   Where a test allows cuts, a burst may instead be a prefix of the model's
   burst (the whole header and some samples) followed by a cut beat whose count
   equals the samples delivered. A burst the test requires to be cut must end
-  with a cut beat.
+  with a cut beat. A burst cut because its data was overwritten while
+  ``m_bb`` was stalled must deliver exactly the number of samples given in
+  the interface specification (section "Cut bursts") from the beats accepted
+  before the stall, because ``m_bb_tready`` is high from the end of every
+  such stall. A burst cut by a clear of ENABLE while ``m_bb`` is stalled
+  must deliver the number of samples, or a number within the bounds, that
+  the specification gives for it (section "Detection"). The cut of a queued
+  record overwritten at the head is checked as a prefix only.
 - No burst is lost, duplicated or reordered. A burst may be missing only
   where the test allows a queued record to be dropped at the head, and a
   burst may end without TLAST only at a reset.
 - After the stimulus, ``m_bb`` must fall quiet, and SYNCS, UNPAIRED, BUSY,
   CUT, OVERRUN and IRQ_STATUS must read as the model predicts. A cut or drop
   allowed by the test adds one to the expected CUT.
-- Every register read in the stimulus returns the model's value (STATUS
-  without bit 0) and every access answers ``pslverr`` as the model predicts.
+- Every register read in the stimulus returns the model's value and every
+  access answers ``pslverr`` as the model predicts. STATUS bit 0 is compared
+  on every read with the rule of the interface specification (section
+  "Detection"): one from REPLICA_LEN + 10 cycles after the access phase of
+  the write that set ENABLE, zero from the cycle after the write that
+  cleared it.
+- Where converter beats arrive faster than the input FIFO is served, the
+  generator computes which beats are kept from their arrival cycles and the
+  FIFO's service (interface specification, section "Converter stream"), and
+  the model is fed with exactly those beats.
 - Every input beat is taken on time. An output trigger that never fires is
   an error.
 
@@ -103,20 +130,72 @@ The port checker asserts throughout:
        carrying the number of samples delivered, below N
    * - APB
      - ``pready`` high out of reset, ``pslverr`` only in an access phase,
-       known read data
+       known read data, and an access phase after a setup phase in reset
+       answered with ``pready`` high, ``pslverr`` low and zero data
    * - ``irq``
-     - low in reset, and one cycle after each read of IRQ_STATUS equal to the
+     - low in reset, and in the cycle of each read of IRQ_STATUS equal to the
        OR of the value read and IRQ_ENABLE as last written
+
+Register settings
+-----------------
+
+The block resets to the operating point of the default format, so a test
+writes only what its replica, its format and its subject need. REF_RATIO,
+DOPPLER_TOL and CARRIER keep their reset values in every test that is not
+about them, the multipath tests included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Registers written
+     - Reason
+   * - burst_default, burst_default_am4, target_cycles
+     - the replica (REPLICA_ADDR, REPLICA_DATA), REPLICA_LEN, REPLICA_K,
+       IRQ_ENABLE, CTRL
+     - the default format at its operating point
+   * - every test with a replica below 1,024 entries
+     - in addition THRESHOLD: 19,661 for 64 entries, 13,107 for 128, 9,830
+       for 256 and 6,554 for 512
+     - the mean metric of noise alone is about 1/R, so a shorter replica needs
+       a higher threshold than the reset value
+   * - every test with classes of its own
+     - in addition FORMAT_D, FORMAT_L and FORMAT_N of each class used
+     - short spacings keep simulations short
+   * - tests whose chirps lie closer than 960 samples (twice the reset span)
+     - in addition CLUSTER_SPAN 64
+     - each chirp's cluster must complete well before the next chirp
+   * - multipath_rising, random_bursts
+     - CLUSTER_SPAN 8, or a random span
+     - the span is the subject
+   * - multipath_many
+     - THRESHOLD 1,600
+     - weak paths must cross the threshold to fill the candidate store
+   * - corr_saturation, saturated_pair
+     - CARRIER, THRESHOLD 0xFFFF, CLUSTER_SPAN 16, FORMAT_D0
+     - the carrier phase is held to saturate the ddc, and only saturated
+       windows may pass
+   * - pair_race, replica_enabled, replica_length, count_wrap, status_detect,
+       the register tests and the reset tests
+     - the registers named in their rows below
+     - the register is the subject
+
+For multipath_echo, multipath_ten, multipath_rising and multipath_many the
+generator also checks that the model reads the burst off the path that the
+test means: the header's :math:`T_1` lies within one sample of that path's
+first chirp peak (truth of the signal model) and :math:`a` within
+:math:`3 \times 10^{-4}` of the scale. That path is the direct one, except
+in multipath_many, where it is the first path above REF_RATIO, 8 samples
+later.
 
 Tests
 -----
 
-Most tests use replicas of 64 to 256 entries, spacings of a few hundred
-samples and a CLUSTER_SPAN of 64, with an input beat every 200 cycles near the
-chirps (300 for a replica of 512, 400 for 1,024). Long quiet stretches, where
-nothing crosses the threshold, run at 60 to 120 cycles. The outcome options
-column gives the number of outcomes written into ``expected.txt`` where more
-than one is allowed.
+Most tests use replicas of 64 to 256 entries and spacings of a few hundred
+samples, with an input beat every 200 cycles near the chirps (300 for a
+replica of 512, 400 for 1,024). Long quiet stretches, where nothing crosses
+the threshold, run at 40 to 120 cycles. Only pair_race writes more than one
+outcome into ``expected.txt``.
 
 .. list-table:: Test list
    :header-rows: 1
@@ -131,7 +210,7 @@ than one is allowed.
      - FR-1
    * - burst_default, burst_default_am4
      - The default format (replica 1,024, D 4,096, L 64, N 2,944) at
-       a = +4 and -4 x 10\ :sup:`-3`
+       a = +4 and -4 x 10\ :sup:`-3`, every other register at reset
      - FR-1
    * - format_classes
      - Eight classes, one burst each in random order, class field and N per
@@ -150,14 +229,18 @@ than one is allowed.
      -
    * - multipath_echo
      - An echo 8 samples after the direct path at -2 dB, inside the
-       tolerance, at a = -2 x 10\ :sup:`-3`
+       tolerance, at a = -2 x 10\ :sup:`-3`; the burst is read off the
+       direct path
      - FR-2
    * - multipath_ten
-     - Ten arrivals 30 samples apart in a span of 480
+     - Ten arrivals 30 samples apart in the reset span of 480; the burst is
+       read off the direct path
      - FR-3
    * - multipath_rising
-     - A weak direct path and a stronger echo 9 samples later with a span of
-       8, so the cluster is extended while its metric rises
+     - A direct path 2.5 dB below an echo 8 samples later, with a span of 8.
+       Both chirps' clusters open one sample before the direct path's peak
+       and are extended while the metric rises into the echo, and the direct
+       path stays the reference at the reset REF_RATIO
      - FR-4
    * - noise_only, noise_impulsive
      - 0.15 s of noise alone, and with clicks 20 dB above the noise at 100 per
@@ -175,24 +258,35 @@ than one is allowed.
        then every queued burst output in full
      -
    * - stall_cut
-     - m_bb stalled until the burst's data is overwritten, the cut burst, then
-       a burst after release
+     - m_bb stalled after beat 12 until the burst's data is overwritten, the
+       cut burst with exactly the samples that the specification gives for
+       13 beats accepted, then a burst after release
      -
    * - queued_overwritten
-     - As stall_cut with a second record queued, whose data is overwritten
-       too, so it is dropped at the head or cut with no sample
+     - As stall_cut, cut count included, with a second record queued, whose
+       data is overwritten too, so it is dropped at the head or cut with no
+       sample
      -
    * - overrun
-     - Twelve beats one cycle apart; OVERRUN, its cause and the following
-       burst (outcome options: the first 4 to 8 beats taken)
+     - Runs of 12, 24, 79 and 77 beats in consecutive cycles. In the last
+       two the first beat taken completes a baseband sample: with an odd
+       count the ring's write slot delays the ddc by 3 cycles, which keeps
+       the run's last beat out, and with an even count the run's last beat
+       is the one kept after the sample is written. After each run four
+       single beats, each followed by a read of SAMPLE_COUNT, show the beats
+       kept modulo 4. A run of 24 beats inside the data of a burst, whose
+       output shows which beats were kept. OVERRUN and its cause are exact
      -
    * - enable_mid_burst
-     - ENABLE cleared by a write triggered by beat 12 of a stalled burst, which
-       must end with a cut beat; a later burst after ENABLE is set again
+     - ENABLE cleared by a write triggered by beat 12 of a burst stalled from
+       the same beat, two cycles into the stall, so the burst must end with
+       a cut beat after 5 to 8 samples; a later burst after ENABLE is set
+       again
      - FR-6
    * - enable_queued
-     - ENABLE cleared while one burst is stalled and one record queued; the
-       burst is cut and the record counted in CUT
+     - ENABLE cleared while one burst is stalled after beat 12 and one record
+       queued, long after the block has filled, so the burst is cut after
+       exactly 8 samples and the record counted in CUT
      - FR-6
    * - replica_enabled
      - REPLICA_ADDR, REPLICA_DATA and SAMPLE_COUNT writes while enabled are
@@ -213,19 +307,43 @@ than one is allowed.
      - SAMPLE_COUNT loaded so that the count wraps between the two chirps
      - FR-5
    * - reset_mid_burst
-     - Reset halfway through a burst's input, a read of VERSION in the first
-       cycle after reset, then a burst
+     - Reset halfway through a burst's input, a read of VERSION whose setup
+       phase is in the last reset cycle (it reads zero), then a burst
      - FR-5
    * - reset_mid_output
      - Reset while a burst is being output (stalled at beat 20), a write of
-       THRESHOLD in the first cycle after reset and its read back, then a
-       burst
+       THRESHOLD across the end of reset, which changes nothing, and its
+       read back, then a burst
      - FR-5
    * - reset_mid_load
-     - Reset after 70 replica entries, a write of REPLICA_ADDR in the first
-       cycle after reset, REPLICA_COUNT read as zero, then a full load and a
-       burst
+     - Reset after 70 replica entries, a write of REPLICA_ADDR across the end
+       of reset, REPLICA_COUNT and REPLICA_ADDR read as zero, then a full
+       load and a burst
      - FR-5
+   * - reset_apb_across
+     - Seventeen accesses, each across the end of a reset of its own, once
+       with the setup phase in the last reset cycle and once with the access
+       phase from the assertion of reset: writes that would change a
+       register, load a replica entry, set ENABLE or answer ``pslverr``, and
+       reads of mapped, unmapped and unaligned addresses. Each completes in
+       the first cycle after reset with ``pready`` high, ``pslverr`` low and
+       zero read data, and the registers read back at reset. Then an access
+       whose setup phase is the first cycle after reset takes effect, and a
+       burst is synced
+     -
+   * - status_detect
+     - STATUS bit 0 read every second cycle across the end of the replica
+       energy measurement for REPLICA_LEN 64, 65 and 128, twice each with a
+       shift of one cycle; a clear before the end, a second write of ENABLE
+       and a write without byte 0 that leave the measurement running, and
+       converter beats during it
+     -
+   * - clear_syncs, clear_unpaired, clear_busy, clear_cut, clear_overrun
+     - For each counter, a COUNTER_CLEAR write with its access phase one
+       cycle before, in and one cycle after the event cycle, and the same
+       for an IRQ_STATUS write-one of its cause (section "Same-cycle
+       clears")
+     -
    * - target_cycles
      - The three cycle targets (below)
      -
@@ -250,7 +368,7 @@ than one is allowed.
        COUNTER_CLEAR writes of other bits or without byte 0 strobed, cleared
        by its own bit, and counted again by a run of twelve beats; the
        OVERRUN cause with IRQ_ENABLE off and on, and its write-one-to-clear
-       with and without strobes (outcome options: 4 to 8 beats taken)
+       with and without strobes
      -
    * - random_bursts (three seeds)
      - Three bursts with a random replica length, class, a, SNR, up to two
@@ -272,14 +390,54 @@ than one is allowed.
 In every test with bursts IRQ_ENABLE is 0x1F, so that the final read of
 IRQ_STATUS also checks ``irq``.
 
+Same-cycle clears
+-----------------
+
+The cycle of a counter's event cannot be computed from the stimulus, but it
+depends only on the reset, the converter beats, ``m_bb_tready`` and the
+register writes other than IRQ_STATUS, IRQ_ENABLE and COUNTER_CLEAR
+(interface specification, section "Counters and interrupt"). Each clear test
+therefore plays one run from reset with only the counter's cause enabled and
+marks the first cycle in which ``irq`` is high, which is the cycle after the
+event cycle. It then repeats that run six times from reset, each time with
+one write whose access phase is one cycle before the event cycle, in it or
+one cycle after it, first COUNTER_CLEAR and then IRQ_STATUS. The counter and
+IRQ_STATUS are read after each run and compared with the model, which sees
+the clear before the event for a counter clear one cycle early and for a
+cause clear one cycle early or in the event cycle, and after it otherwise.
+A counter cleared in its event cycle must therefore read zero and a cause
+cleared in its event cycle must stay set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Event
+   * - clear_syncs
+     - a record queued by a burst's pairing
+   * - clear_unpaired
+     - the first of two clusters of a chirp pair 180 samples apart, which
+       fits no class, leaving the history by age
+   * - clear_busy
+     - the fourth pairing while ``m_bb`` is held from the start, so the first
+       burst keeps two records queued
+   * - clear_cut
+     - a burst held before its first beat until its data has been
+       overwritten, cut after the stall ends
+   * - clear_overrun
+     - the sixth of six beats in consecutive cycles into an empty FIFO, with
+       detection off
+
 Cycle targets
 -------------
 
-target_cycles loads the largest replica (1,024 entries) with D = 1,536 and
-N = 400, and from the first burst on drives an input beat every 960 cycles.
-Two bursts (a = -4 and +4 x 10\ :sup:`-3`) are synced and output while the
-input runs, with m_bb always ready. The figures below were measured by
-``make test-fe``.
+target_cycles plays two bursts of the default format (a = -4 and
++4 x 10\ :sup:`-3`, 10 dB) with every register but the replica,
+REPLICA_LEN, REPLICA_K and IRQ_ENABLE at reset and m_bb always ready. The
+input beats come every 960 cycles from 400 beats before the pairing of each
+burst to 400 beats after it, which covers the output of the burst, and every
+400 cycles elsewhere, to keep the test short. The figures below were
+measured by the command of ``make test-fe``.
 
 .. list-table:: Cycle targets
    :header-rows: 1
@@ -289,22 +447,23 @@ input runs, with m_bb always ready. The figures below were measured by
      - Limit
      - Result
    * - Input rate
-     - An input beat every 960 cycles over 21,964 beats while both bursts are
-       output, with OVERRUN at 0 and both bursts in full
+     - An input beat every 960 cycles or less over 45,976 beats, 1,600 of
+       them 960 cycles apart while the bursts are paired and output, with
+       OVERRUN at 0 and both bursts in full
      - 960 cycles
      - met
    * - Header latency
      - From the input beat that completes the second chirp's cluster (from the
        model) to the transfer of the first header beat, worst of two bursts
      - 8,000 cycles
-     - 1,589 cycles
+     - 1,618 cycles
    * - Output rate
      - Largest gap between the transfers of consecutive sample beats, worst of
        two bursts, whose data is in the ring when the header leaves
      - 64 cycles
      - 52 cycles
 
-The gap from the last header beat to the first sample beat (95 cycles) holds
+The gap from the last header beat to the first sample beat (94 cycles) holds
 the resampler's pipeline fill and is reported but not held to the 64-cycle
 limit, which is read as a rate.
 
@@ -312,8 +471,9 @@ Cover points
 ------------
 
 The port checker carries cover properties for backpressure on ``m_bb``, a cut
-beat, a full burst, a reset during a burst, a ``pslverr`` answer and a rising
-``irq``. The scenario points are reached by the tests named.
+beat, a full burst, a reset during a burst, a ``pslverr`` answer, an access
+phase after a setup phase in reset and a rising ``irq``. The scenario points
+are reached by the tests named.
 
 .. list-table:: Scenario cover points
    :header-rows: 1
@@ -336,6 +496,19 @@ beat, a full burst, a reset during a burst, a ``pslverr`` answer and a rising
      - count_wrap
    * - cluster extended past its span
      - multipath_rising
+   * - a counter clear and a cause clear in the event cycle, for each of the
+       five counters and causes
+     - clear_syncs, clear_unpaired, clear_busy, clear_cut, clear_overrun
+   * - an APB access across the end of reset, setup phase in reset and
+       access phase from the assertion of reset
+     - reset_apb_across
+   * - STATUS bit 0 read in the cycle before and the cycle in which it rises
+     - status_detect
+   * - an odd-count sample waiting for the ring's write slot while the FIFO
+       is full
+     - overrun
+   * - a cluster with no arrival, discarded
+     - multipath_rising
 
 Line and branch coverage of the front end and the cover points of its
 checkers are measured in Verilator by ``make coverage-fe``, described in the
@@ -344,17 +517,19 @@ Front end coverage document.
 Not covered
 -----------
 
-- A counter clear in the same cycle as an event of that counter, and a cause
-  cleared in the cycle of its event, are not checked, because the cycle of
-  an input drop is not known from the specification.
 - The load of a replica entry by a REPLICA_DATA write that strobes only one
   of its two field bytes is not checked beyond REPLICA_ADDR and
   REPLICA_COUNT.
-- Which beats of a back-to-back run the input FIFO takes is not fixed by the
-  specification. The outcome options assume the FIFO takes the first four
-  to eight beats of a run of twelve.
-- STATUS bit 0 is not compared, because detection starts after the replica
-  energy measurement, a few cycles after the write that sets ENABLE.
+- Which converter beats are kept is exact only while the correlator and the
+  sync unit never hold the ring, so the overrun runs are placed where they
+  are idle. The positions of the kept beats show at the ports only through
+  the data of a burst, which only the last run of overrun covers.
+- The same-cycle clear tests rely on the event cycle being the same in every
+  run from reset, as the specification states. Clears are placed only one
+  cycle around the event cycle.
+- No test pairs in the cycle in which the resampler takes the head of a full
+  queue (the record must be queued), so that row of the specification's
+  corner cases is not checked at the top level.
 
 Known issues
 ------------

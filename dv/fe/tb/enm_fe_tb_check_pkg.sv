@@ -10,6 +10,9 @@ package enm_fe_tb_check_pkg;
     bit [31:0] beats[$];
     int flags;
     longint complete_index = -1;
+    // samples a cut burst may deliver before its cut beat
+    int cut_min;
+    int cut_max;
 
     function automatic int sequence_number();
       return beats.size() > 0 ? int'(beats[0][15:0]) : -1;
@@ -67,8 +70,15 @@ package enm_fe_tb_check_pkg;
           enm_fe_expected_burst burst = new();
           int count;
           if ($sscanf(
-                  line, "%s %d %d %d", word, burst.flags, burst.complete_index, count
-              ) != 4) begin
+                  line,
+                  "%s %d %d %d %d %d",
+                  word,
+                  burst.flags,
+                  burst.complete_index,
+                  count,
+                  burst.cut_min,
+                  burst.cut_max
+              ) != 6) begin
             tb_error($sformatf("%s:%0d: unread burst line", path, number));
             return 0;
           end
@@ -146,6 +156,14 @@ package enm_fe_tb_check_pkg;
         if (body < HeaderBeats) return $sformatf("burst cut inside its header, beat %0d", body);
         if (body >= want.beats.size())
           return $sformatf("cut beat after all %0d beats were delivered", body);
+        if (body - HeaderBeats < want.cut_min || body - HeaderBeats > want.cut_max)
+          return $sformatf(
+              "burst cut after %0d samples at cycle %0d, expected %0d to %0d",
+              body - HeaderBeats,
+              seen.cycle[body],
+              want.cut_min,
+              want.cut_max
+          );
         if (seen.data[body] != body - HeaderBeats)
           return $sformatf(
               "cut beat 0x%08h at cycle %0d, expected the count of samples delivered, 0x%08h",
@@ -201,7 +219,8 @@ package enm_fe_tb_check_pkg;
         if (next < seen.size()) begin
           difference = compare(seen[next], want, was_cut);
           if (difference == "") begin
-            if (was_cut) result.cuts++;
+            // cuts and drops before the last reset are not in the counters read at the end
+            if (was_cut && (want.flags & FlagResetOk) == 0) result.cuts++;
             result.matched_to.push_back(next);
             result.expected_of.push_back(want);
             next++;
@@ -209,7 +228,7 @@ package enm_fe_tb_check_pkg;
           end
         end
         if ((want.flags & FlagDropOk) != 0) begin
-          result.drops++;
+          if ((want.flags & FlagResetOk) == 0) result.drops++;
           continue;
         end
         if ((want.flags & FlagResetOk) != 0) continue;

@@ -27,6 +27,11 @@ package enm_fe_tb_env_pkg;
     bit other_work;
     longint resets;
 
+    // cycles counted from the end of the last reset, irq marks by name, timed writes in flight
+    longint epoch;
+    longint marks[string];
+    int timed_pending;
+
     // cycle targets
     longint limit_latency = -1;
     longint limit_gap = -1;
@@ -91,11 +96,14 @@ package enm_fe_tb_env_pkg;
     task automatic step(string word, string line, output bit ok);
       longint a;
       longint b;
+      string name;
       bit [31:0] addr;
       bit [31:0] data;
       bit [31:0] mask;
       int expect_error;
       ok = 1;
+      if (word == "w" || word == "r" || word == "reset" || word == "drain" || word == "check")
+        settle();
       case (word)
         "s": begin
           ok = $sscanf(line, "%s %d %d", word, a, b) == 3;
@@ -127,7 +135,16 @@ package enm_fe_tb_env_pkg;
           if (ok) sink.stall(a);
         end
         "release": sink.stall_until = -1;
+        "align": begin
+          ok = $sscanf(line, "%s %d %d", word, a, b) == 3 && a > 0;
+          if (ok) align(a, b);
+        end
         "on": ok = add_trigger(line);
+        "watch": begin
+          ok = $sscanf(line, "%s %s", word, name) == 2;
+          if (ok) watch(name);
+        end
+        "at": timed_write(line, ok);
         "target": ok = set_target(line);
         "drain": begin
           ok = $sscanf(line, "%s %d %d", word, a, b) == 3;
@@ -170,9 +187,90 @@ package enm_fe_tb_env_pkg;
       last_beat = sys.cycle;
     endtask
 
+    // the first cycle from here on, counted from the end of reset, in which irq is high
+    task automatic watch(string name);
+      longint from = epoch;
+      marks.delete(name);
+      if (sys.irq !== 1'b0) tb_error($sformatf("irq not low when watch %s starts", name));
+      fork
+        begin
+          forever begin
+            @(posedge sys.clk);
+            if (epoch != from) break;
+            if (sys.irq === 1'b1) begin
+              marks[name] = sys.cycle - epoch;
+              tb_note($sformatf("irq mark %s in cycle %0d after reset", name, marks[name]));
+              break;
+            end
+          end
+        end
+      join_none
+    endtask
+
+    // A write whose access phase is a given number of cycles after an irq mark, in the same
+    // count from the end of reset.
+    task automatic timed_write(string line, output bit ok);
+      string word;
+      string name;
+      string action;
+      longint offset;
+      longint target;
+      bit [31:0] addr;
+      bit [31:0] data;
+      bit [31:0] strb;
+      int expect_error;
+      ok = $sscanf(line, "%s %s %d %s %h %h %h %d", word, name, offset, action, addr, data, strb,
+                   expect_error) == 8 && action == "w";
+      if (!ok) return;
+      if (!marks.exists(name)) begin
+        tb_error($sformatf("no irq mark %s for a timed write", name));
+        return;
+      end
+      target = epoch + marks[name] + offset;
+      timed_pending++;
+      fork
+        begin
+          while (sys.cycle < target - 2) @(posedge sys.clk);
+          if (sys.cycle != target - 2 || host.busy) begin
+            tb_error($sformatf("write to 0x%03h cannot have its access phase in cycle %0d",
+                               addr[11:0], target));
+          end else begin
+            host.write(addr[11:0], data, strb[3:0], expect_error);
+            if (sys.cycle != target)
+              tb_error($sformatf("write to 0x%03h had its access phase in cycle %0d, not %0d",
+                                 addr[11:0], sys.cycle, target));
+          end
+          timed_pending--;
+        end
+      join_none
+    endtask
+
+    // until the next cycle's number, counting the first cycle after reset as 0, is phase modulo
+    // frame, so that a beat after other work arrives in that cycle
+    task automatic align(longint frame, longint phase);
+      while ((sys.cycle - epoch) % frame != phase) @(posedge sys.clk);
+    endtask
+
+    task automatic settle();
+      while (timed_pending > 0) @(posedge sys.clk);
+    endtask
+
     task automatic read_check(bit [11:0] addr, bit [31:0] value, bit [31:0] mask, int expect_error);
       bit [31:0] data;
       host.read(addr, data, expect_error);
+      // STATUS bit 0 from the cycle rule, the other bits from the model
+      if (addr == RegStatus && expect_error == 0) begin
+        if (data[0] != host.detecting())
+          tb_error($sformatf(
+                   "STATUS bit 0 is %0b at cycle %0d, expected %0b (ENABLE set at cycle %0d, R %0d)",
+                   data[0],
+                   sys.cycle,
+                   host.detecting(),
+                   host.enable_cycle,
+                   host.measure_length
+                   ));
+        mask[0] = 0;
+      end
       if ((data & mask) != (value & mask))
         tb_error($sformatf(
                  "read of 0x%03h at cycle %0d gave 0x%08h, expected 0x%08h under 0x%08h",
@@ -184,21 +282,38 @@ package enm_fe_tb_env_pkg;
                  ));
     endtask
 
-    // reset for the given cycles; an access phase, an input beat and m_bb ready meet the first
-    // cycle after it
+    // Reset for the given cycles, with an input beat and m_bb ready in the first cycle after it.
+    // Kinds 1 (read) and 2 (write) put the setup phase of an access in the last reset cycle,
+    // kinds 3 and 4 its access phase in the first. Either way the access must complete in the
+    // first cycle after reset.
     task automatic reset(longint cycles, int kind, bit [11:0] addr, bit [31:0] value,
                          bit [31:0] mask, int expect_error);
+      bit early = kind >= 3;
+      bit is_write = kind == 2 || kind == 4;
       if (cycles < 2) cycles = 2;
       host.acquire();
+      if (early) begin
+        host.setup(is_write, addr, value, 4'hF);
+        @(posedge sys.clk);
+        apb.penable <= 1;
+      end
       sys.rst_n  <= 0;
       adc.tvalid <= 0;
-      repeat (cycles - 1) @(posedge sys.clk);
-      if (kind != 0) host.setup(kind == 2, addr, value, 4'hF);
+      repeat (cycles - 1) begin
+        @(posedge sys.clk);
+        if (early && apb.pready) tb_error($sformatf("APB access completed in reset at cycle %0d",
+                                                    sys.cycle));
+      end
+      if (kind == 1 || kind == 2) host.setup(is_write, addr, value, 4'hF);
       sink.force_until = sys.cycle + 2;
       @(posedge sys.clk);
+      if (early && apb.pready) tb_error($sformatf("APB access completed in reset at cycle %0d",
+                                                  sys.cycle));
       sys.rst_n <= 1;
       resets++;
       last_beat = sys.cycle;
+      epoch = sys.cycle;
+      host.reset_registers();
       if (kind == 0) begin
         host.busy = 0;
       end else begin
@@ -208,13 +323,18 @@ package enm_fe_tb_env_pkg;
             bit [31:0] data;
             bit slverr;
             @(posedge sys.clk);
-            if (!apb.pready) tb_error("APB access in the first cycle after reset not completed");
-            host.finish(data, slverr);
-            host.check_error("access after reset", addr, slverr, expect_error);
-            if (kind == 1 && (data & mask) != (value & mask))
+            if (apb.pready !== 1'b1)
+              tb_error("APB access across reset not completed in the first cycle after it");
+            // compared in four states, because the host's two-state copies would hide an unknown
+            if (apb.pslverr !== 1'b0 || (!is_write && (apb.prdata & mask) !== (value & mask)))
               tb_error($sformatf(
-                       "read of 0x%03h after reset gave 0x%08h, expected 0x%08h", addr, data, value
+                       "access to 0x%03h across reset answered pslverr %b, read data %h",
+                       addr,
+                       apb.pslverr,
+                       apb.prdata
                        ));
+            host.finish(data, slverr);
+            host.check_error("access across reset", addr, slverr, expect_error);
           end
         join_none
       end

@@ -12,9 +12,14 @@ package enm_fe_tb_pkg;
   typedef virtual enm_fe_tb_bb_if bb_vif_t;
 
   // register map
+  localparam bit [11:0] RegCtrl = 12'h004;
+  localparam bit [11:0] RegStatus = 12'h008;
+  localparam bit [11:0] RegReplicaLen = 12'h018;
   localparam bit [11:0] RegIrqStatus = 12'h03C;
   localparam bit [11:0] RegCounterBase = 12'h048;
   localparam int NumCounters = 5;
+  localparam int ReplicaLenReset = 64;
+  localparam int MeasureCycles = 10;
   localparam int CounterCut = 3;
   localparam int CounterOverrun = 4;
 
@@ -58,6 +63,12 @@ package enm_fe_tb_pkg;
     bit busy;
     int accesses;
     int errors_answered;
+
+    // ENABLE and REPLICA_LEN as written, for STATUS bit 0
+    bit enabled;
+    longint enable_cycle;
+    int replica_length = ReplicaLenReset;
+    int measure_length;
 
     function new(apb_vif_t apb_port, sys_vif_t sys_port);
       vif = apb_port;
@@ -121,7 +132,33 @@ package enm_fe_tb_pkg;
       bit slverr;
       access (1, addr, data, strb, unused, slverr);
       check_error("write", addr, slverr, expect_error);
+      if (!slverr) track(addr, data, strb);
     endtask
+
+    // called at the end of the access phase of a write that took effect
+    function automatic void track(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      if (addr == RegCtrl && strb[0]) begin
+        if (data[0] && !enabled) begin
+          enable_cycle = sys.cycle;
+          measure_length = replica_length;
+        end
+        enabled = data[0];
+      end
+      if (addr == RegReplicaLen)
+        replica_length = int'((32'(replica_length) & ~bytes | data & bytes) & 32'h7FF);
+    endfunction
+
+    function automatic void reset_registers();
+      enabled = 0;
+      replica_length = ReplicaLenReset;
+    endfunction
+
+    // STATUS bit 0 for a read whose access phase ends at this edge: the replica energy
+    // measurement takes REPLICA_LEN + 10 cycles from the access phase that set ENABLE
+    function automatic bit detecting();
+      return enabled && sys.cycle >= enable_cycle + measure_length + MeasureCycles;
+    endfunction
 
     task automatic read(bit [11:0] addr, output bit [31:0] data, input int expect_error = 0);
       bit slverr;
@@ -157,6 +194,12 @@ package enm_fe_tb_pkg;
 
     function automatic void stall(longint cycles);
       if (sys.cycle + cycles > stall_until) stall_until = sys.cycle + cycles;
+    endfunction
+
+    // a stall from the next cycle on, whether or not run() has already decided that cycle
+    function automatic void stall_now(longint cycles);
+      stall(cycles);
+      if (sys.cycle + 1 > force_until) vif.tready <= 0;
     endfunction
 
     // tready for the cycle that ends at the next edge
@@ -263,7 +306,7 @@ package enm_fe_tb_pkg;
         enm_fe_trigger trigger = triggers[i];
         if (!trigger.fired && trigger.burst == burst && trigger.beat == beat) begin
           trigger.fired = 1;
-          if (trigger.action == "stall") sink.stall(trigger.cycles);
+          if (trigger.action == "stall") sink.stall_now(trigger.cycles);
           else writes.push_back(trigger);
         end
       end

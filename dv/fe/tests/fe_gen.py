@@ -46,10 +46,13 @@ class Scene:
     seed: int
     ops: list = field(default_factory=list)
     beats: int = 0
-    accepted_options: list = field(default_factory=lambda: [None])
     outcome_options: list = field(default_factory=lambda: [None])
     loose: set = field(default_factory=set)
     measure: bool = False
+    truths: list = field(default_factory=list)
+    stall_cuts: dict = field(default_factory=dict)
+    enable_cuts: dict = field(default_factory=dict)
+    reference_delay: float = None
     rng: np.random.Generator = None
 
     def __post_init__(self):
@@ -79,44 +82,73 @@ class Scene:
     def trigger_write(self, burst, beat, register, value, model_beat):
         self.ops.append(("on_write", burst, beat, fm.register_offset(register), value, model_beat))
 
-    def overrun(self, count):
-        """A run of beats one cycle apart; the outcomes cover every plausible number accepted."""
-        # the input FIFO must be empty when the run starts
+    def overrun(self, run, phase=0):
+        """A run of beats in consecutive cycles, a count of them or their values, starting in a
+        cycle whose number after reset is phase modulo 4."""
+        # the input FIFO must be empty and the ddc free when the run starts
         self.tb("pause 2000")
-        values = np.round(self.rng.standard_normal(count) * 64.0).astype(np.int64)
-        self.ops.append(("overrun", values))
-        self.beats += count
+        self.tb(f"align {SLOT_FRAME} {phase}")
+        if np.isscalar(run):
+            run = np.round(self.rng.standard_normal(run) * 64.0)
+        values = np.asarray(run, dtype=np.int64)
+        self.ops.append(("overrun", values, phase))
+        self.beats += values.size
 
     def race(self, register, value, model_beats, pause):
         """A write played after a pause; the model sees it at the beat of the chosen outcome."""
         self.ops.append(("race", fm.register_offset(register), value & fm.MASK32, model_beats, pause))
 
-    def reset(self, cycles=8, access=None):
-        self.ops.append(("reset", cycles, access))
+    def watch(self, name):
+        """Marks the first cycle in which irq is high from here on."""
+        self.tb(f"watch {name}")
+
+    def at(self, name, offset, register, value, model_beat):
+        """A write with its access phase offset cycles after an earlier mark, counted from the
+        end of reset; the model sees it before the segment's beat model_beat."""
+        self.ops.append(("at", name, offset, fm.register_offset(register), value & fm.MASK32,
+                         model_beat))
+
+    def reset(self, cycles=8, access=None, early=False):
+        """A reset, and an APB access across its end: its setup phase in the last reset cycle, or
+        with early set, its access phase from the cycle reset is asserted."""
+        self.ops.append(("reset", cycles, access, early))
 
 
 # settings
 
+# CLUSTER_SPAN at reset, and for chirps closer than twice that
+RESET_SPAN = 480
+SHORT_SPAN = 64
+
+
 @dataclass
 class Setup:
+    """Registers a test writes beyond the replica; None leaves a register at its reset value."""
     chirp: fs.Chirp
-    formats: list
-    threshold: int
-    span: int = 64
-    tolerance: int = 4211
-    ratio: int = 6554
-    carrier: int = fs.CARRIER_WORD
+    formats: list = None
+    threshold: int = None
+    span: int = None
+
+    @property
+    def format(self):
+        return self.formats[0] if self.formats else fs.DEFAULT_FORMAT
+
+    @property
+    def cluster_span(self):
+        return RESET_SPAN if self.span is None else self.span
 
 
 def threshold_for(length):
-    # normalized metric threshold well above the 1/R of noise windows
+    # normalized metric threshold well above the 1/R of noise windows; the reset value suits 1,024
     if length <= 64:
         return 19661
     if length <= 128:
         return 13107
     if length <= 256:
         return 9830
-    return 6554
+    if length < fm.REPLICA_SIZE:
+        return 6554
+    return None
 
 
 def short_classes(length, count=8):
@@ -129,8 +161,11 @@ def short_classes(length, count=8):
 
 
 def make_setup(length=128, formats=None, **changes):
-    chirp = fs.Chirp(length)
-    setup = Setup(chirp, formats or short_classes(length, 1), threshold_for(length))
+    # Chirps closer than twice the reset span need a shorter CLUSTER_SPAN, so that the cluster of
+    # one chirp has completed well before the next chirp crosses the threshold.
+    setup = Setup(fs.Chirp(length), formats, threshold_for(length))
+    if formats and min(f.spacing for f in formats) < 2 * RESET_SPAN:
+        setup.span = SHORT_SPAN
     for key, value in changes.items():
         setattr(setup, key, value)
     return setup
@@ -143,24 +178,19 @@ def load_replica(scene, chirp, length=None):
         scene.write("REPLICA_DATA", (int(entry_i) & 0xFF) | (int(entry_q) & 0xFF) << 8)
 
 
-def configure(scene, setup):
+def configure(scene, setup, irq_enable=ALL_CAUSES):
     load_replica(scene, setup.chirp)
     scene.write("REPLICA_LEN", setup.chirp.length)
     scene.write("REPLICA_K", setup.chirp.coupling & 0xFFFF)
-    scene.write("THRESHOLD", setup.threshold)
-    scene.write("CLUSTER_SPAN", setup.span)
-    scene.write("DOPPLER_TOL", setup.tolerance)
-    scene.write("REF_RATIO", setup.ratio)
-    scene.write("CARRIER", setup.carrier)
-    for c in range(fm.CLASSES):
-        if c < len(setup.formats):
-            fmt = setup.formats[c]
-            scene.write(f"FORMAT_D{c}", fmt.spacing)
-            scene.write(f"FORMAT_L{c}", fmt.offset)
-            scene.write(f"FORMAT_N{c}", fmt.length)
-        else:
-            scene.write(f"FORMAT_D{c}", 0)
-    scene.write("IRQ_ENABLE", ALL_CAUSES)
+    if setup.threshold is not None:
+        scene.write("THRESHOLD", setup.threshold)
+    if setup.span is not None:
+        scene.write("CLUSTER_SPAN", setup.span)
+    for c, fmt in enumerate(setup.formats or []):
+        scene.write(f"FORMAT_D{c}", fmt.spacing)
+        scene.write(f"FORMAT_L{c}", fmt.offset)
+        scene.write(f"FORMAT_N{c}", fmt.length)
+    scene.write("IRQ_ENABLE", irq_enable)
     scene.write("CTRL", 1)
 
 
@@ -170,7 +200,7 @@ def lead_in(scene, setup, gap=GAP_BUSY):
 
 
 def burst_samples(setup, fmt, scale=0.0, snr_db=20.0, paths=None, seed=0, layout="between",
-                  tail=None, lead=0):
+                  tail=None, lead=0, truths=None):
     """Converter samples of one burst: chirp, data, chirp, then enough quiet for its pairing."""
     if layout == "ahead":
         fmt = fs.chirps_ahead(fmt, setup.chirp.length)
@@ -178,17 +208,24 @@ def burst_samples(setup, fmt, scale=0.0, snr_db=20.0, paths=None, seed=0, layout
     extent = (burst.duration - burst.begin) * fs.INPUT_RATE * 1.01
     delays = [p.delay for p in paths] if paths else [0.0]
     if tail is None:
-        tail = (setup.span + max(delays) + 96) * fs.DECIMATION
+        tail = (setup.cluster_span + max(delays) + 96) * fs.DECIMATION
     count = int(lead + extent + tail)
     placement = fs.Placement(burst, float(lead + 64), scale, paths if paths is not None else [fs.Path()])
     stream = fs.make_stream([placement], count, snr_db, seed=seed + 1)
+    if truths is not None:
+        truths.extend(stream.truths)
     return stream.samples
 
 
 def add_burst(scene, setup, fmt=None, gap=GAP_BUSY, **options):
-    fmt = fmt or setup.formats[0]
+    fmt = fmt or setup.format
     options.setdefault("seed", int(scene.rng.integers(1 << 30)))
-    scene.samples(burst_samples(setup, fmt, **options), gap)
+    truths = []
+    samples = burst_samples(setup, fmt, truths=truths, **options)
+    # counts of the first reset segment, valid while no beat is dropped and SAMPLE_COUNT is not
+    # loaded
+    scene.truths.extend((t.first_peak + scene.beats / fs.DECIMATION, t.scale) for t in truths)
+    scene.samples(samples, gap)
 
 
 def finish(scene, quiet=20000, most=4_000_000):
@@ -204,6 +241,8 @@ class Entry:
     flags: int
     complete: int
     outcome: str
+    cut_min: int = 0
+    cut_max: int = 0
 
 
 class Segment:
@@ -215,22 +254,68 @@ class Segment:
         self.dropped = dropped
 
 
-def prescan(scene, accepted):
+# input FIFO service, from the interface specification ("Converter stream")
+FIFO_DEPTH = 4
+DDC_BUSY = 18
+RING_OFFER = 73
+SLOT_FRAME = 4
+WRITE_SLOT = 1
+
+
+def fifo_kept(arrivals, kept_before):
+    """Whether each beat of a run is kept, from the arrival cycles counted from the first cycle
+    after reset (exact modulo 4 at least), with the FIFO empty and the ddc free at the start of
+    the run, kept_before beats kept since reset and no SAMPLE_COUNT load."""
+    arrivals = list(arrivals)
+    kept = []
+    held = 0
+    free_from = arrivals[0]
+    taken = kept_before
+    next_arrival = 0
+    for cycle in range(arrivals[0], arrivals[-1] + 1):
+        holds = held
+        if next_arrival < len(arrivals) and arrivals[next_arrival] == cycle:
+            kept.append(holds < FIFO_DEPTH)
+            held += int(holds < FIFO_DEPTH)
+            next_arrival += 1
+        if holds and cycle >= free_from:
+            held -= 1
+            taken += 1
+            if taken % 4:
+                free_from = cycle + DDC_BUSY
+            else:
+                # this beat completes the baseband sample with count taken / 4 - 1; an odd
+                # count waits for the ring's write slot
+                accept = cycle + RING_OFFER
+                if (taken // 4 - 1) % 2:
+                    accept += (WRITE_SLOT - accept) % SLOT_FRAME
+                free_from = accept + 1
+    return kept
+
+
+def prescan(scene):
     """Beat index of every op, stall windows and dropped beats per segment."""
     positions = []
     segments = [[0, [], [], None]]
     beat = 0
+    count_loaded = False
     for op in scene.ops:
         positions.append(beat)
         kind = op[0]
         current = segments[-1]
         if kind == "beats":
             beat += op[1].size
+        elif kind == "write" and op[1] == fm.REGISTERS["SAMPLE_COUNT"]:
+            count_loaded = True
         elif kind == "overrun":
-            count = op[1].size
-            keep = count if accepted is None else accepted
-            current[2].extend(range(beat - current[0] + keep, beat - current[0] + count))
-            beat += count
+            if count_loaded:
+                raise SceneError("an input run after a SAMPLE_COUNT load")
+            _, values, phase = op
+            first = beat - current[0]
+            start = SLOT_FRAME * 1000 + phase
+            kept = fifo_kept(range(start, start + values.size), first - len(current[2]))
+            current[2].extend(first + i for i, keep in enumerate(kept) if not keep)
+            beat += values.size
         elif kind == "stall":
             if op[1]:
                 current[3] = beat - current[0]
@@ -239,15 +324,16 @@ def prescan(scene, accepted):
                 current[3] = None
         elif kind == "reset":
             segments.append([beat, [], [], None])
+            count_loaded = False
     for current in segments:
         if current[3] is not None:
             current[1].append((current[3], NEVER))
     return positions, segments
 
 
-def render(scene, accepted=None, outcome=None):
+def render(scene, outcome=None):
     """Plays the scene through the model; returns the stimulus lines, entries, counters and causes."""
-    positions, layout = prescan(scene, accepted)
+    positions, layout = prescan(scene)
     lines = []
     entries = []
     segment = None
@@ -296,7 +382,7 @@ def render(scene, accepted=None, outcome=None):
         elif kind == "overrun":
             values = op[1]
             play(values)
-            total_cycles += values.size
+            total_cycles += values.size + SLOT_FRAME
             lines.extend(f"s {int(v)} 1" for v in values)
         elif kind == "write":
             _, offset, value, strobe = op
@@ -312,7 +398,7 @@ def render(scene, accepted=None, outcome=None):
         elif kind == "tb":
             lines.append(op[1])
             words = op[1].split()
-            if words[0] in ("pause", "stall"):
+            if words[0] == "pause":
                 total_cycles += int(words[1])
         elif kind == "stall":
             pass
@@ -328,20 +414,26 @@ def render(scene, accepted=None, outcome=None):
             lines.append(f"on {burst} {beat} w {offset:03x} {value:08x} f 0")
             deferred.append((model_beat, offset, value))
             deferred.sort(key=lambda item: item[0])
+        elif kind == "at":
+            _, name, offset_cycles, offset, value, model_beat = op
+            check_trigger_write(offset)
+            lines.append(f"at {name} {offset_cycles} w {offset:03x} {value:08x} f 0")
+            deferred.append((position + model_beat, offset, value))
+            deferred.sort(key=lambda item: item[0])
         elif kind == "reset":
-            _, cycles, access = op
+            _, cycles, access, early = op
             entries.extend(collect(scene, segment, final=False))
             start_segment(position)
+            # an access across reset reads zero and changes nothing, so the model does not see it
             kind_code, offset, value = 0, 0, 0
             if access is not None:
+                offset = fm.register_offset(access[1])
                 if access[0] == "read":
-                    kind_code, offset = 1, fm.register_offset(access[1])
-                    value = segment.model.read(offset)
+                    kind_code = 1
                 else:
-                    kind_code, offset, value = 2, fm.register_offset(access[1]), access[2]
-                    ok = segment.model.write(offset, value)
-                    if not ok:
-                        raise SceneError("the write after reset is refused by the model")
+                    kind_code, value = 2, access[2]
+                if early:
+                    kind_code += 2
             lines.append(f"reset {cycles} {kind_code} {offset:03x} {value & fm.MASK32:08x} ffffffff 0")
             total_cycles += cycles
         else:
@@ -349,6 +441,7 @@ def render(scene, accepted=None, outcome=None):
     if deferred:
         raise SceneError("a trigger write lies beyond the last beat")
     entries.extend(collect(scene, segment, final=True))
+    scene.last_model = segment.model
 
     result = segment.model.result()
     counters = [result["counters"][name] for name in fm.COUNTERS]
@@ -409,6 +502,7 @@ def collect(scene, segment, final):
         flags = MEASURE if scene.measure else 0
         loose = record.sequence in scene.loose
         beats, whole = available_beats(model, record)
+        cut_min, cut_max = 0, max(record.length - 1, 0)
         if kind == "burst":
             if loose:
                 flags |= CUT_OK
@@ -416,6 +510,10 @@ def collect(scene, segment, final):
             if not whole:
                 raise SceneError(f"cut burst {record.sequence} without its full data")
             flags |= CUT_OK if loose else MUST_CUT
+            if record.sequence in scene.stall_cuts:
+                cut_min, cut_max = stall_cut_range(segment, record, *scene.stall_cuts[record.sequence])
+            elif record.sequence in scene.enable_cuts:
+                cut_min, cut_max = enable_cut_range(*scene.enable_cuts[record.sequence])
         elif kind in ("drop", "disable_drop"):
             if not loose:
                 continue
@@ -426,27 +524,85 @@ def collect(scene, segment, final):
             flags |= RESET_OK
         if not final:
             flags |= RESET_OK
-        entries.append(Entry(beats, flags, complete, kind))
+        entries.append(Entry(beats, flags, complete, kind, cut_min, cut_max))
     return entries
+
+
+def stall_cut_range(segment, record, accepted, exact):
+    """Samples delivered before the cut beat of a burst whose data is overwritten while m_bb is
+    stalled, after accepted beats of it (interface specification, "Cut bursts")."""
+    model = segment.model
+    counts, _ = fm.output_positions(record)
+    last = max(accepted, 7) - 3
+    if last + 1 >= record.length:
+        raise SceneError(f"burst {record.sequence} is too short for its stall to cut it")
+    extra = int(counts[last + 1] == counts[last])
+    if record.length <= last + 1 + extra:
+        raise SceneError(f"burst {record.sequence} would be delivered in full")
+
+    # the window of output D must be readable when m_bb stalls, and the next sample gone after it
+    half = fm.tables()["farrow_taps"] // 2
+    held = model._index_of(int(counts[last]) + half)
+    needed = held + 1
+    made = model._index_of(record.made_at)
+    if held > made or made - held >= fm.RING_LIMIT - 64:
+        raise SceneError(f"the window of burst {record.sequence} is not readable when m_bb stalls")
+    ends = [end for begin, end in model.stalls if begin <= model.beat_of(record.made_at) < end]
+    if not ends or ends[0] >= NEVER:
+        raise SceneError(f"burst {record.sequence} is cut outside a stall that ends")
+    newest = int(np.searchsorted(model.store.beats[:model.store.size], ends[0])) - 1
+    if newest - needed < fm.RING_LIMIT:
+        raise SceneError(f"the stall of burst {record.sequence} ends before its data is overwritten")
+    return (last + extra, last + extra) if exact else (last - 1, last + extra)
+
+
+def enable_cut_range(accepted, filled):
+    """Samples delivered before the cut beat of a burst cut by an ENABLE clear while m_bb has been
+    stalled since accepted beats of it (interface specification, "Detection"). Filled tells that
+    the block had filled its pipeline before the write."""
+    if filled:
+        return max(accepted, 7) - 5, max(accepted, 7) - 5
+    if accepted < fm.HEADER_BEATS:
+        return 0, 2
+    delivered = accepted - fm.HEADER_BEATS
+    return delivered, delivered + 3
 
 
 def expected_world(scene, entries, counters, irq):
     lines = ["world"]
-    cut_add = any(e.flags & (CUT_OK | MUST_CUT | DROP_OK) for e in entries)
+    # the counters are those of the last reset segment, whose entries alone lack RESET_OK
+    last = [e for e in entries if not e.flags & RESET_OK]
+    # counts of cuts that may or may not happen are added from the bursts seen
+    cut_add = any(e.flags & (CUT_OK | DROP_OK) for e in last)
     base = list(counters)
     if cut_add:
-        listed = sum(1 for e in entries if e.outcome in ("cut", "drop", "disable_drop")
+        listed = sum(1 for e in last if e.outcome in ("cut", "drop", "disable_drop")
                      and e.flags & (CUT_OK | MUST_CUT | DROP_OK))
         base[3] = counters[3] - listed
         if base[3] < 0:
             raise SceneError("more listed cuts than counted")
         irq &= ~CAUSE_CUT
     for entry in entries:
-        lines.append(f"burst {entry.flags} {entry.complete} {len(entry.beats)}")
+        lines.append(f"burst {entry.flags} {entry.complete} {len(entry.beats)} {entry.cut_min} "
+                     f"{entry.cut_max}")
         lines.extend(f"{b & fm.MASK32:08x}" for b in entry.beats)
     lines.append("counters " + " ".join(str(c) for c in base) + f" {int(cut_add)}")
     lines.append(f"irq {irq:02x} {ALL_CAUSES:02x}")
     return lines
+
+
+def check_references(scene, entries):
+    """Each burst read off the path the test means, by its header's T1 and a against the truth."""
+    for entry in entries:
+        if entry.outcome != "burst":
+            continue
+        first = entry.beats[1] + (entry.beats[2] >> 16) / 65536.0
+        scale = fm.wrap(entry.beats[4], 32) / (1 << 30)
+        peak, truth_scale = min(scene.truths, key=lambda truth: abs(truth[0] - first))
+        peak += scene.reference_delay * (1 + truth_scale)
+        if abs(first - peak) > 1.0 or abs(scale - truth_scale) > 3e-4:
+            raise SceneError(f"burst with T1 {first:.2f} and a {scale:+.5f} is not read off the path "
+                             f"at {peak:.2f} with a {truth_scale:+.5f}")
 
 
 def generate(scene, folder):
@@ -454,14 +610,16 @@ def generate(scene, folder):
     stimulus = None
     worlds = []
     summary = []
-    for accepted, outcome in [(a, o) for a in scene.accepted_options for o in scene.outcome_options]:
-        lines, entries, counters, irq = render(scene, accepted, outcome)
+    for outcome in scene.outcome_options:
+        lines, entries, counters, irq = render(scene, outcome)
         if stimulus is None:
             stimulus = lines
         elif lines != stimulus:
             raise SceneError("the stimulus or a register read differs between outcomes")
+        if scene.reference_delay is not None and not worlds:
+            check_references(scene, entries)
         worlds.append(expected_world(scene, entries, counters, irq))
-        summary.append((accepted, len(entries), counters, irq, [e.outcome for e in entries]))
+        summary.append((outcome, len(entries), counters, irq, [e.outcome for e in entries]))
     (folder / "stimulus.txt").write_text("\n".join(stimulus) + "\n")
     text = []
     for world in worlds:
@@ -502,7 +660,7 @@ for _name, _scale in (("burst_am4", -4e-3), ("burst_am2", -2e-3), ("burst_a0", 0
 
 def default_test(scale):
     def build(scene):
-        setup = make_setup(1024, [fs.DEFAULT_FORMAT], span=480)
+        setup = make_setup(1024)
         configure(scene, setup)
         lead_in(scene, setup, gap=400)
         add_burst(scene, setup, scale=scale, snr_db=10.0, gap=400)
@@ -559,7 +717,7 @@ def overlapping_bursts(scene, setup, parts, snr_db=20.0):
         at = 64.0 + start * fs.DECIMATION
         placements.append(fs.Placement(burst, at, scale))
         end = max(end, at + (burst.duration - burst.begin) * fs.INPUT_RATE * 1.01)
-    count = int(end + (setup.span + 96) * fs.DECIMATION)
+    count = int(end + (setup.cluster_span + 96) * fs.DECIMATION)
     return fs.make_stream(placements, count, snr_db, seed=int(scene.rng.integers(1 << 30))).samples
 
 
@@ -589,28 +747,33 @@ def t_multipath_echo(scene):
     add_burst(scene, setup, scale=-2e-3, paths=[fs.Path(0.0, 1.0), fs.Path(8.0, 10 ** (-2 / 20))])
     finish(scene)
     expect_syncs(scene, 1)
+    scene.reference_delay = 0.0
 
 
 @test
 def t_multipath_ten(scene):
-    setup = make_setup(256, [fs.Format(1024, 32, 640)], span=480)
+    setup = make_setup(256, [fs.Format(1024, 32, 640)])
     configure(scene, setup)
     lead_in(scene, setup)
     paths = [fs.Path(30.0 * i, 0.9 ** i) for i in range(10)]
     add_burst(scene, setup, scale=1e-3, paths=paths)
     finish(scene)
     expect_syncs(scene, 1)
+    scene.reference_delay = 0.0
 
 
 @test
 def t_multipath_rising(scene):
-    # the stronger echo lands just past a span of 8, so the cluster must grow to reach it
+    # The cluster opens on the direct path one sample ahead of its peak, so a span of 8 ends on
+    # the rising edge of the echo 8 samples later and must grow to reach it. At 2.5 dB below the
+    # echo the direct path stays the reference at the reset REF_RATIO.
     setup = make_setup(128, [fs.Format(640, 32, 400)], span=8)
     configure(scene, setup)
     lead_in(scene, setup)
-    add_burst(scene, setup, scale=2e-3, paths=[fs.Path(0.0, 0.35), fs.Path(9.0, 1.0)])
+    add_burst(scene, setup, scale=2e-3, paths=[fs.Path(0.0, 0.75), fs.Path(8.0, 1.0)])
     finish(scene)
     expect_syncs(scene, 1)
+    scene.reference_delay = 0.0
 
 
 @test
@@ -636,7 +799,7 @@ def t_noise_impulsive(scene):
 @test
 def t_unpaired_age(scene):
     # chirp pairs whose spacing fits no class
-    setup = make_setup(128, [fs.Format(700, 32, 400)])
+    setup = make_setup(128, [fs.Format(700, 32, 400)], span=SHORT_SPAN)
     configure(scene, setup)
     lead_in(scene, setup)
     for _ in range(2):
@@ -648,7 +811,7 @@ def t_unpaired_age(scene):
 
 @test
 def t_history_full(scene):
-    setup = make_setup(64, [fs.Format(6144, 32, 400)])
+    setup = make_setup(64, [fs.Format(6144, 32, 400)], span=SHORT_SPAN)
     configure(scene, setup)
     lead_in(scene, setup)
     for _ in range(6):
@@ -690,6 +853,8 @@ def t_stall_cut(scene):
     add_burst(scene, setup)
     finish(scene)
     expect_syncs(scene, 2)
+    # the stall takes effect after beat 12, so 13 beats were accepted; m_bb is ready after it
+    scene.stall_cuts = {0: (13, True)}
 
 
 @test
@@ -709,19 +874,59 @@ def t_queued_overwritten(scene):
     add_burst(scene, setup)
     finish(scene)
     expect_syncs(scene, 3)
+    scene.stall_cuts = {0: (13, True)}
 
 
 @test
 def t_overrun(scene):
-    setup = make_setup(64, short_classes(64, 1))
+    # Runs into an empty FIFO with the ddc free. The first two take their first beat in the
+    # middle of a baseband sample, so the ddc is free again 18 cycles later. The third and fourth
+    # take the beat that completes a sample. The third's sample has an odd count and waits 3
+    # cycles for the ring's write slot, which keeps the run's last beat out, and the fourth's has
+    # an even count and its run ends with the one beat kept after it is written. The last run
+    # lies in the data of a burst, whose output then shows which beats were kept, and which is
+    # 4.5 samples short after it, inside the tolerance of its class. Detection is on, but the
+    # correlator and the sync unit have long finished their work when a run starts, so they
+    # never hold the ring.
+    fmt = fs.Format(1024, 32, 700)
+    setup = make_setup(64, short_classes(64, 1) + [fmt])
     configure(scene, setup)
     lead_in(scene, setup)
-    scene.overrun(12)
+    for count, kept_before, phase in ((12, 0, 0), (24, 1, 2), (79, 7, 0), (77, 3, 1)):
+        pad_kept(scene, kept_before, 8)
+        scene.overrun(count, phase)
+        probe_count(scene)
     scene.quiet(64 * fs.DECIMATION)
-    add_burst(scene, setup)
+
+    burst = burst_samples(setup, fmt, seed=int(scene.rng.integers(1 << 30)))
+    middle = 64 + (setup.chirp.length - 1 + fmt.offset + fmt.length // 2) * fs.DECIMATION
+    middle += (1 - kept_count(scene) - middle) % 4
+    scene.samples(burst[:middle])
+    scene.overrun(burst[middle:middle + 24], 1)
+    scene.samples(burst[middle + 24:])
     finish(scene)
-    scene.accepted_options = [4, 5, 6, 7, 8]
     expect_syncs(scene, 1)
+    scene.expected_counts = {"OVERRUN": 7 + 18 + 74 + 71 + 18}
+
+
+def probe_count(scene):
+    """Single beats with SAMPLE_COUNT read after each, which shows the beats kept modulo 4."""
+    for _ in range(4):
+        scene.samples([int(scene.rng.integers(-256, 256))])
+        scene.tb("pause 200")
+        scene.read("SAMPLE_COUNT")
+
+
+def kept_count(scene):
+    """Beats kept since the last reset."""
+    _, segments = prescan(scene)
+    first, _, dropped, _ = segments[-1]
+    return scene.beats - first - len(dropped)
+
+
+def pad_kept(scene, remainder, modulus):
+    """Quiet beats until the beats kept since reset are remainder modulo modulus."""
+    scene.quiet((remainder - kept_count(scene)) % modulus)
 
 
 def probe(scene_builder, name, seed):
@@ -755,6 +960,8 @@ def t_enable_mid_burst(scene):
     found = probe(build, scene.name, scene.seed)
     build(scene, found)
     expect_syncs(scene, 2)
+    # the write follows the stall by two cycles, before the block has filled
+    scene.enable_cuts = {0: (13, False)}
 
 
 @test
@@ -776,6 +983,8 @@ def t_enable_queued(scene):
     add_burst(scene, setup)
     finish(scene)
     expect_syncs(scene, 3)
+    # the write comes a whole burst after the stall began, so the block has filled
+    scene.enable_cuts = {0: (13, True)}
 
 
 @test
@@ -915,7 +1124,7 @@ def t_reset_mid_output(scene):
 def t_reset_mid_load(scene):
     setup = make_setup(128, short_classes(128, 1))
     load_replica(scene, setup.chirp, 70)
-    scene.reset(3, ("write", "REPLICA_ADDR", 0))
+    scene.reset(3, ("write", "REPLICA_ADDR", 37))
     after_reset_beat(scene)
     scene.read("REPLICA_COUNT")
     scene.read("REPLICA_ADDR")
@@ -927,19 +1136,121 @@ def t_reset_mid_load(scene):
 
 
 @test
-def t_target_cycles(scene):
-    # the largest replica with an input beat every 960 cycles while bursts are output
-    fmt = fs.Format(1536, 32, 400)
-    setup = make_setup(1024, [fmt])
+def t_reset_apb_across(scene):
+    # Each access has a reset of its own. Out of reset every write would change its register or
+    # answer pslverr, and every read would return data.
+    setup = make_setup(64, short_classes(64, 1))
     configure(scene, setup)
-    lead_in(scene, setup, gap=400)
-    scene.tb(f"target rate {RATE_LIMIT}")
-    scene.tb(f"target latency {LATENCY_LIMIT}")
-    scene.tb(f"target gap {GAP_LIMIT}")
-    for scale in (-4e-3, 4e-3):
-        add_burst(scene, setup, gap=RATE_LIMIT, scale=scale, snr_db=10.0)
-    scene.measure = True
+    lead_in(scene, setup)
+    add_burst(scene, setup, scale=-1e-3)
+    accesses = [
+        (("write", "THRESHOLD", 3000), ["THRESHOLD"]),
+        (("write", "IRQ_ENABLE", 0x1F), ["IRQ_ENABLE"]),
+        (("write", "SAMPLE_COUNT", 0x12345678), ["SAMPLE_COUNT"]),
+        (("write", "REPLICA_DATA", 0x5A5A), ["REPLICA_ADDR", "REPLICA_COUNT"]),
+        (("write", "REPLICA_ADDR", 300), ["REPLICA_ADDR"]),
+        (("write", "FORMAT_D0", 100), ["FORMAT_D0"]),
+        (("write", "FORMAT_N3", 77), ["FORMAT_N3"]),
+        (("write", "CLUSTER_SPAN", 4), ["CLUSTER_SPAN"]),
+        (("write", "CTRL", 1), ["CTRL", "STATUS"]),
+        (("write", "VERSION", 0x1234), ["VERSION"]),
+        (("write", 0x100, 1), ["CTRL"]),
+        (("write", 0x006, 1), ["CTRL"]),
+        (("read", "VERSION"), []),
+        (("read", "THRESHOLD"), []),
+        (("read", "FORMAT_D0"), []),
+        (("read", 0x100), []),
+        (("read", 0x006), []),
+    ]
+    for early in (False, True):
+        for access, reads in accesses:
+            scene.reset(int(scene.rng.integers(2, 6)), access, early)
+            for name in reads:
+                scene.read(name)
+    # an access whose setup phase is the first cycle after reset is a normal one
+    scene.reset(4)
+    scene.write("THRESHOLD", 3000)
+    scene.read("THRESHOLD")
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, scale=2e-3)
     finish(scene)
+    expect_syncs(scene, 1)
+
+
+@test
+def t_status_detect(scene):
+    # STATUS bit 0 read every second cycle across the end of the replica energy measurement,
+    # twice for each length, the second time one cycle later, so that reads meet both sides
+    load_replica(scene, fs.Chirp(128))
+    for length in (64, 65, 128):
+        scene.write("REPLICA_LEN", length)
+        for shift in (0, 1):
+            scene.write("CTRL", 1)
+            if shift:
+                scene.tb(f"pause {shift}")
+            for _ in range((length + 20) // 2):
+                scene.read("STATUS")
+            scene.write("CTRL", 0)
+            scene.read("STATUS")
+
+    # cleared before the end, set again, then writes that leave ENABLE as it is
+    scene.write("REPLICA_LEN", 100)
+    scene.write("CTRL", 1)
+    for _ in range(4):
+        scene.read("STATUS")
+    scene.write("CTRL", 0)
+    scene.read("STATUS")
+    scene.write("CTRL", 1)
+    for _ in range(10):
+        scene.read("STATUS")
+    scene.write("CTRL", 1)
+    scene.write("CTRL", 0, 0x2)
+    for _ in range(55):
+        scene.read("STATUS")
+
+    # with input beats flowing
+    scene.write("CTRL", 0)
+    scene.quiet(8, 50)
+    scene.write("CTRL", 1)
+    for _ in range(60):
+        scene.read("STATUS")
+    scene.quiet(8, 50)
+    scene.read("STATUS")
+    finish(scene, quiet=100)
+
+
+@test
+def t_target_cycles(scene):
+    # The default format. Input beats come every 960 cycles from shortly before each pairing to
+    # well after its burst has been output, and every 400 cycles elsewhere to keep the test short.
+    setup = make_setup(1024)
+    seeds = [int(scene.rng.integers(1 << 30)) for _ in range(2)]
+    bursts = [burst_samples(setup, setup.format, scale=scale, snr_db=10.0, seed=seed)
+              for scale, seed in zip((-4e-3, 4e-3), seeds)]
+    stream = np.concatenate(bursts)
+
+    def build(scene, gaps):
+        configure(scene, setup)
+        lead_in(scene, setup, gap=400)
+        scene.tb(f"target rate {RATE_LIMIT}")
+        scene.tb(f"target latency {LATENCY_LIMIT}")
+        scene.tb(f"target gap {GAP_LIMIT}")
+        scene.samples(stream, gaps)
+        scene.measure = True
+        finish(scene)
+
+    probe_scene = Scene(scene.name, scene.seed)
+    build(probe_scene, 400)
+    _, entries, _, _ = render(probe_scene)
+    if len(entries) != 2:
+        raise SceneError("the target bursts do not sync in the probe")
+    first = probe_scene.beats - stream.size
+    gaps = np.full(stream.size, 400)
+    for entry in entries:
+        begin = entry.complete - first - 400
+        gaps[max(begin, 0):begin + 800] = RATE_LIMIT
+    build(scene, gaps)
     expect_syncs(scene, 2)
 
 
@@ -947,12 +1258,9 @@ def all_addresses():
     return list(range(0, 0x100, 4)) + [0x100, 0x200, 0x7FC, 0xFFC, 0x001, 0x002, 0x003, 0x04A, 0x085]
 
 
-STATUS_MASK = 0xFFFFFFFE
-
-
 def read_all(scene):
     for address in all_addresses():
-        scene.read(address, STATUS_MASK if address == fm.REGISTERS["STATUS"] else fm.MASK32)
+        scene.read(address)
 
 
 @test
@@ -985,7 +1293,7 @@ def t_regs_random(scene):
                 value &= ~1
             scene.write(address, value, int(scene.rng.integers(16)))
         else:
-            scene.read(address, STATUS_MASK if address == fm.REGISTERS["STATUS"] else fm.MASK32)
+            scene.read(address)
     read_all(scene)
     finish(scene, quiet=100)
 
@@ -1001,7 +1309,7 @@ def t_regs_strobes(scene):
             if address == fm.REGISTERS["CTRL"]:
                 value &= ~1
             scene.write(address, value, strobe)
-            scene.read(address, STATUS_MASK if address == fm.REGISTERS["STATUS"] else fm.MASK32)
+            scene.read(address)
     # replica entries with both field bytes strobed, and with none
     scene.write("REPLICA_ADDR", 0)
     for strobe in (0x3, 0x0, 0xF, 0x7, 0xB):
@@ -1044,7 +1352,170 @@ def t_regs_counters(scene):
     scene.overrun(12)
     scene.quiet(8, 200)
     finish(scene, quiet=100)
-    scene.accepted_options = [4, 5, 6, 7, 8]
+
+
+# A counter clear or a cause clear meeting its event in one cycle. The event's cycle is found
+# from irq in a first run from reset, and every later run repeats that run exactly, with the
+# write placed at an offset from it.
+
+COUNTER_OF_CAUSE = dict(zip(fm.CAUSES, fm.COUNTERS))
+EVENTS_OF_CAUSE = {"SYNC": ("sync",), "UNPAIRED": ("unpaired",), "BUSY": ("busy",),
+                   "CUT": ("cut", "drop", "disable_drop"), "OVERRUN": ("overrun",)}
+
+# irq rises in the cycle after the event cycle, and a clear whose access phase is in the event
+# cycle meets the event
+IRQ_TO_SAME_CYCLE = -1
+CLEAR_OFFSETS = (-1, 0, 1)
+
+
+def first_event_beat(scene, cause):
+    """Beat of the first model event of the cause, counted from the start of the last segment."""
+    render(scene)
+    kinds = EVENTS_OF_CAUSE[cause]
+    for kind, beat, _ in scene.last_model.log:
+        if kind in kinds:
+            return beat
+    raise SceneError(f"the run raises no {cause} event")
+
+
+def same_cycle_test(scene, cause, build, event_beat=None, margin=8):
+    """build(scene, irq_enable, hook) plays one run from reset and calls hook before its input.
+    The model sees each clear margin beats before or after the event, because it places some
+    events only to within a baseband sample."""
+    counter = COUNTER_OF_CAUSE[cause]
+    bit = 1 << fm.CAUSES.index(cause)
+    if event_beat is None:
+        probe_scene = Scene(scene.name, scene.seed)
+        build(probe_scene, bit, lambda s: None)
+        event_beat = first_event_beat(probe_scene, cause)
+
+    build(scene, bit, lambda s: s.watch(cause))
+    scene.read(counter)
+    scene.read("IRQ_STATUS")
+    for register in ("COUNTER_CLEAR", "IRQ_STATUS"):
+        for offset in CLEAR_OFFSETS:
+            # The counter keeps the event only when cleared before it, and the cause is lost
+            # only when cleared after it.
+            before = offset < 0 if register == "COUNTER_CLEAR" else offset <= 0
+            beat = event_beat - margin if before else event_beat + 1 + margin
+            scene.reset()
+            build(scene, bit, lambda s: s.at(cause, IRQ_TO_SAME_CYCLE + offset, register, bit, beat))
+            scene.read(counter)
+            scene.read("IRQ_STATUS")
+    finish(scene, quiet=100)
+
+
+def quiet_samples(scene, count, rms=256.0):
+    return np.round(scene.rng.standard_normal(count) * rms).astype(np.int64)
+
+
+@test
+def t_clear_syncs(scene):
+    setup = make_setup(64, short_classes(64, 1))
+    lead = quiet_samples(scene, (setup.chirp.length + 96) * fs.DECIMATION)
+    burst = burst_samples(setup, setup.format, seed=int(scene.rng.integers(1 << 30)))
+
+    def build(scene, irq_enable, hook):
+        configure(scene, setup, irq_enable)
+        hook(scene)
+        scene.samples(lead)
+        scene.samples(burst)
+
+    same_cycle_test(scene, "SYNC", build)
+
+
+@test
+def t_clear_unpaired(scene):
+    # a chirp pair whose spacing fits no class, so both clusters age out
+    setup = make_setup(64, short_classes(64, 1))
+    lead = quiet_samples(scene, (setup.chirp.length + 96) * fs.DECIMATION)
+    pair = burst_samples(setup, fs.Format(180, 16, 60), seed=int(scene.rng.integers(1 << 30)),
+                         tail=400 * fs.DECIMATION)
+
+    def build(scene, irq_enable, hook):
+        configure(scene, setup, irq_enable)
+        hook(scene)
+        scene.samples(lead)
+        scene.samples(pair)
+
+    same_cycle_test(scene, "UNPAIRED", build)
+
+
+@test
+def t_clear_busy(scene):
+    # m_bb held from the start, so the first burst keeps two records queued and the fourth pairing
+    # finds the queue full
+    setup = make_setup(64, short_classes(64, 1))
+    lead = quiet_samples(scene, (setup.chirp.length + 96) * fs.DECIMATION)
+    bursts = [burst_samples(setup, setup.format, seed=int(scene.rng.integers(1 << 30)),
+                            tail=(SHORT_SPAN + 32) * fs.DECIMATION) for _ in range(4)]
+    drain = quiet_samples(scene, 64 * fs.DECIMATION)
+
+    def build(scene, irq_enable, hook):
+        configure(scene, setup, irq_enable)
+        hook(scene)
+        scene.tb("stall 1000000000")
+        scene.model_stall(True)
+        scene.samples(lead)
+        for burst in bursts:
+            scene.samples(burst)
+        scene.model_stall(False)
+        scene.tb("release")
+        scene.samples(drain)
+
+    same_cycle_test(scene, "BUSY", build)
+
+
+@test
+def t_clear_cut(scene):
+    # m_bb held from the start until the burst's data has left the ring
+    setup = make_setup(64, short_classes(64, 1))
+    lead = quiet_samples(scene, (setup.chirp.length + 96) * fs.DECIMATION)
+    burst = burst_samples(setup, setup.format, seed=int(scene.rng.integers(1 << 30)))
+    wait = quiet_samples(scene, 8400 * fs.DECIMATION)
+    drain = quiet_samples(scene, 64 * fs.DECIMATION)
+
+    def build(scene, irq_enable, hook):
+        configure(scene, setup, irq_enable)
+        hook(scene)
+        scene.tb("stall 1000000000")
+        scene.model_stall(True)
+        scene.samples(lead)
+        scene.samples(burst)
+        scene.samples(wait, 40)
+        scene.model_stall(False)
+        scene.tb("release")
+        scene.samples(drain)
+
+    # The model cuts a stalled burst at the first beat after its oldest sample has left the
+    # ring, and the block only after the stall, so the model sees each clear around that beat.
+    probe_scene = Scene(scene.name, scene.seed)
+    build(probe_scene, 0, lambda s: None)
+    render(probe_scene)
+    model = probe_scene.last_model
+    record = next(payload for kind, _, payload in model.log if kind == "sync")
+    oldest = model._index_of(int(fm.window_counts(record)[0][0, 0]))
+    gone = int(model.store.beats[oldest + fm.RING_LIMIT])
+
+    # held before its first beat, so no beat of the burst was accepted
+    scene.stall_cuts = {0: (0, True)}
+    same_cycle_test(scene, "CUT", build, event_beat=gone)
+
+
+@test
+def t_clear_overrun(scene):
+    # six beats in consecutive cycles into an empty FIFO with the ddc free, so only the sixth is
+    # dropped; detection stays off
+    lead = quiet_samples(scene, 40)
+    run = quiet_samples(scene, 6, 64.0)
+
+    def build(scene, irq_enable, hook):
+        scene.write("IRQ_ENABLE", irq_enable)
+        hook(scene)
+        scene.samples(lead)
+        scene.overrun(run)
+
+    same_cycle_test(scene, "OVERRUN", build, event_beat=45, margin=0)
 
 
 @test
@@ -1071,13 +1542,14 @@ def t_random_bursts(scene):
 def t_multipath_many(scene):
     # a weak first path below REF_RATIO of the strongest, then more arrivals than the candidate
     # store holds, falling in strength
-    setup = make_setup(128, [fs.Format(1024, 32, 400)], span=200, threshold=1600)
+    setup = make_setup(128, [fs.Format(1024, 32, 400)], threshold=1600)
     configure(scene, setup)
     lead_in(scene, setup)
     paths = [fs.Path(0.0, 0.2)] + [fs.Path(8.0 + 10.0 * i, 0.9 ** i) for i in range(11)]
     add_burst(scene, setup, scale=1e-3, snr_db=30.0, paths=paths)
     finish(scene)
     expect_syncs(scene, 1)
+    scene.reference_delay = 8.0
 
 
 def saturating_setup(scene, spacing):
@@ -1105,7 +1577,7 @@ def t_corr_saturation(scene):
     # one saturated plateau, whose arrival ages out unpaired
     length = saturating_setup(scene, 64)
     scene.samples(np.full((length + 160) * fs.DECIMATION, 32767), 400)
-    scene.read("STATUS", STATUS_MASK)
+    scene.read("STATUS")
     finish(scene, quiet=100)
     expect_syncs(scene, 0)
     scene.expected_counts = {"UNPAIRED": 1}
@@ -1156,8 +1628,8 @@ def main():
     print(f"about {scene.cycles / 1e6:.1f} M cycles of input")
     if getattr(scene, "note", None):
         print(scene.note)
-    for accepted, bursts, counters, irq, outcomes in summary:
-        label = "" if accepted is None else f"accepted {accepted}: "
+    for outcome, bursts, counters, irq, outcomes in summary:
+        label = "" if outcome is None else f"{outcome}: "
         print(f"{label}{bursts} bursts {outcomes}, counters {counters}, causes 0x{irq:02x}")
     expected = getattr(scene, "expected_syncs", None)
     if expected is not None:
