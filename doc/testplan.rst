@@ -330,7 +330,8 @@ folder. The review cases are those of the design review record.
      - 65,539 late bursts on one link. Its late and NACK counters read
        0xFFFE, then 0xFFFF, stay at 0xFFFF and count from zero after
        COUNTER_CLEAR. About 18 million cycles, so it runs in ``make
-       test-saturation`` and not in CI.
+       test-saturation`` and not in CI. It passes on the RTL of release
+       1.0.1.
      - counter saturation
    * - regs_clear_race
      - A malformed burst, a command error and a late burst, each repeated with
@@ -560,6 +561,8 @@ of its decodes fail. The simulator ran 25,000 to 55,000 cycles a second per job,
 depending on the load of the machine, so the 60 seeds take 4,600 to 10,000
 job-seconds, which would be 10 to 21 minutes on 8 jobs. It was run on 3 jobs,
 in 26 minutes, and on 2 jobs of a more heavily loaded machine, in 84 minutes.
+The results below were measured on the RTL of release 1.0.1, on 2 jobs of a
+loaded machine, in 55 minutes.
 
 .. list-table:: Results of make regress
    :header-rows: 1

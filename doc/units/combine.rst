@@ -49,6 +49,14 @@ comparisons with 10, 20 and 30 give the word step (0 to 3) and the new slot.
 No divide is used. The walk ends after ``IncLen`` elements, so positions of
 the last, short period are never reached.
 
+The length and first-position tables are padded to the eight numbers that
+``start_inc`` can carry, with 0 for increments 5 to 7. A start with one of
+these numbers sets the last element index to 2,047, and the walk would write
+past the end of the buffer. The engine does not guard against it. The
+manager requires every descriptor to name an increment from 0 to 4
+(Soft-buffer manager, section Burst sequence), and ingest meets this by
+discarding any other burst as malformed.
+
 The word address starts at :math:`320 b` (formed as :math:`256 b + 64 b`)
 plus the word of the first position. An element that opens a new word also
 needs a read of that word, and the walker waits on it until the read is

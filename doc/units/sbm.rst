@@ -216,6 +216,14 @@ being sent in this cycle and ``event_out.room`` is high. The burst in flight
 runs from the descriptor handshake to its decision event. ``job.valid`` is
 held until ``job.ready``.
 
+Every descriptor must name an increment from 0 to 4. The combine engine's
+length table holds 0 for the numbers 5 to 7, and a combine started with one of
+them would walk 2,048 elements and write past the end of its buffer. The
+manager does not check the number itself. It relies on ingest, which discards
+such a burst as malformed before it offers a descriptor. The bound checker
+asserts the rule on every descriptor offered (``a_desc_inc``), and the combine
+engine's checker asserts it again at every combine start (``a_start_inc``).
+
 Decision events
 ---------------
 
@@ -295,9 +303,9 @@ listed.
      - taken after the decision event of the burst in flight, never in the
        same cycle
    * - increment number above 4 in a descriptor
-     - read as not received, so the read of the received mask stays within
-       its five bits, and not added to the mask. Ingest discards such a burst
-       as malformed, so the case does not arise in the block.
+     - outside the manager's precondition (see the burst sequence). The rules
+       still read it as not received, so the read of the received mask stays
+       within its five bits, and do not add it to the mask.
 
 Model checking
 --------------

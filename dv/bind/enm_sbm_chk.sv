@@ -13,6 +13,7 @@ module enm_sbm_chk
     input logic desc_valid,
     input logic desc_ready,
     input logic [PidW+SeqW+IncW+1:0] desc_fields,
+    input logic [IncW-1:0] desc_inc,
     input logic bank_free,
     input logic admit,
     input logic job_valid,
@@ -175,6 +176,10 @@ module enm_sbm_chk
   a_admit_idle :
   assert property (@(posedge clk) disable iff (!rst_n) admit |-> !burst_busy && !desc_valid);
 
+  // the combine length table is zero past the last increment, so ingest must keep these out
+  a_desc_inc :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> desc_inc < IncW'(NumIncs));
+
   // one bank release and one decision per descriptor
   logic bank_owed;
   logic decision_owed;
@@ -267,6 +272,7 @@ bind enm_sbm enm_sbm_chk #(
       burst.desc_erased,
       burst.desc_bank
     }),
+    .desc_inc(burst.desc_inc),
     .bank_free(burst.bank_free),
     .admit(burst.admit),
     .job_valid(job.valid),
