@@ -169,8 +169,10 @@ test-fe:
 test-fe-models:
 	$(PYTHON) -m pytest -q dv/fe/model
 
-# formal: manager proofs at reduced sizes, one SymbiYosys task after another
+# formal: manager proofs at reduced sizes, then the front end's proofs, one SymbiYosys task after another
 FORMAL_TASKS := own bound bound2 free free2 reach
+FORMAL_FE_RING_TASKS := rule age hist
+FORMAL_FE_RECORDS_TASKS := count order progress counters
 
 .PHONY: formal
 
@@ -179,6 +181,14 @@ formal:
 	@set -e; for task in $(FORMAL_TASKS); do \
 		echo "== formal $$task"; \
 		(cd formal && sby -f enm_sbm.sby -d $(abspath $(BUILD))/formal/$$task $$task); \
+	done
+	@set -e; for task in $(FORMAL_FE_RING_TASKS); do \
+		echo "== formal fe ring $$task"; \
+		(cd formal/fe && sby -f ring.sby -d $(abspath $(BUILD))/formal/fe-ring-$$task $$task); \
+	done
+	@set -e; for task in $(FORMAL_FE_RECORDS_TASKS); do \
+		echo "== formal fe records $$task"; \
+		(cd formal/fe && sby -f records.sby -d $(abspath $(BUILD))/formal/fe-records-$$task $$task); \
 	done
 
 # model: the Murphi models, outside CI

@@ -253,7 +253,11 @@ which the next take overwrites before it is used. On its own the interpolator
 is not equivalent, because a flush of one cycle would let the stale sum through.
 The proof is on ``enm_fe_resamp_farrow`` in a wrapper that gives flush the
 resampler's shape: a flush request held for a second cycle, or the two cycles
-after a reset edge. The flush path, ``w_valid``, ``w_set``, ``w_take``,
+after a reset edge. The resampler's bound checker asserts that shape in every
+top-level test: ``a_flush_hold`` requires a flush, once raised out of reset, to
+stay high for at least three cycles, and ``a_flush_after_reset`` requires it
+to be high in the first two cycles after reset. Both fail on a copy of the RTL
+whose flush is low in the idle state. The flush path, ``w_valid``, ``w_set``, ``w_take``,
 ``tag_valid``, the Horner state, ``taken_q`` and the two halves of ``y`` are left
 unmatched, and every partition that holds them is pinned to a property directed
 proof (``abc pdr`` through SymbiYosys, with X propagation), which finds the
@@ -310,10 +314,28 @@ register, the header words, the rotator's operands and the output data
 register) are overwritten before they are read again. The only trace at the
 ports is a different ``m_bb_tdata``, ``m_bb_tuser`` and ``m_bb_tlast`` while
 ``m_bb_tvalid`` is low, so no transfer differs, but the row is not equivalent
-at the ports either. A proof on the resampler and the output unit with the
-data fields compared on valid beats only was not completed. The row is
-expected to survive (``expect`` is ``survived``), so ``make mutants-fe-ci``
-checks that it still does and reports it.
+at the ports either. The interface specification defines those fields only on
+valid beats, so no test can kill the row.
+
+The proof in ``dv/fe/mutants/eqy/F13`` takes the resampler and the output unit
+together in the wrapper ``output_ports.sv``. It compares every output of the
+resampler toward the record queue, the ring and the control unit, and shows
+``m_bb`` as one value that is zero while ``m_bb_tvalid`` is low and the data,
+user and last bits plus one on a valid beat. A separate valid bit would be
+matched on its own and cut the mask off from the output register. The output
+unit, the resampler's beat register and the signals that follow the output
+unit's ready (``samp_free``, ``samp_fire``, ``out_pop``, ``load_cut`` and
+``burst_done``) are left unmatched, and the 25 partitions that hold them or one
+of their names are pinned to ``abc pdr``. The proof leaves out the values of
+``m_bb_tdata``, ``m_bb_tuser`` and ``m_bb_tlast`` while ``m_bb_tvalid`` is low,
+and the other units of the front end, which see the two units only through the
+compared outputs. It was stopped after 40 minutes on two jobs with 2,640 of its
+2,641 partitions proved, 24 of them by ``abc pdr``. The partition of ``m_bb``,
+which holds the whole output unit with its rotator and header words, was still
+open: the property directed proof had reached frame 22 without a
+counterexample. The row therefore stays expected to survive (``expect`` is
+``survived``), ``make mutants-fe-ci`` checks that it still does and reports it,
+and the proof is not in ``make mutants-fe-equiv``.
 
 Tests added for survivors
 -------------------------

@@ -6,3 +6,5 @@ enm_fe_divider_chk.sv
 enm_fe_resamp_chk.sv
 enm_fe_out_chk.sv
 enm_fe_sync_chk.sv
+enm_fe_sync_hist_chk.sv
+enm_fe_records_chk.sv

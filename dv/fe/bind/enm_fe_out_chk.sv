@@ -9,7 +9,14 @@ module enm_fe_out_chk
     input logic [BbUserW-1:0] tuser,
     input logic tlast,
     input logic rot_start,
-    input logic rot_done
+    input logic rot_done,
+    input logic samp_valid,
+    input logic samp_ready,
+    input logic samp_start,
+    input logic samp_last,
+    input logic samp_cut,
+    input logic [SeqW-1:0] samp_seq,
+    input logic [LengthW-1:0] samp_length
 );
 
   localparam int unsigned BeatCountW = LengthW + 1;
@@ -83,6 +90,85 @@ module enm_fe_out_chk
       fire && tuser[UserAbort] |-> in_burst && tlast && beat >= BeatCountW'(HeaderBeats) &&
       tdata == 32'(beat - BeatCountW'(HeaderBeats)) && tdata < 32'(length));
 
+  // Records taken from the resampler, oldest first, until their last beat leaves on m_bb. The
+  // newest takes the samples and the cut beat.
+  typedef struct packed {
+    logic [SeqW-1:0] seq;
+    logic [LengthW-1:0] length;
+    logic [LengthW-1:0] samples;
+    logic last;
+    logic cut;
+  } taken_t;
+
+  logic samp_fire;
+  logic [1:0] taken_count;
+  taken_t [1:0] taken;
+  logic [1:0] taken_left;
+  taken_t [1:0] taken_next;
+  logic newest;
+
+  assign samp_fire = samp_valid && samp_ready;
+  assign newest = taken_count == 2'd2;
+
+  always_comb begin
+    taken_next = taken;
+    taken_left = taken_count;
+    if (samp_fire && !samp_start && (taken_count != '0)) begin
+      if (samp_cut) begin
+        taken_next[newest].cut = 1'b1;
+      end else begin
+        taken_next[newest].samples = taken[newest].samples + 1'b1;
+        taken_next[newest].last = samp_last;
+      end
+    end
+    if (fire && tlast && (taken_count != '0)) begin
+      taken_next[0] = taken_next[1];
+      taken_left = taken_count - 1'b1;
+    end
+    if (samp_fire && samp_start) begin
+      taken_next[taken_left[0]] = '{
+          seq: samp_seq,
+          length: samp_length,
+          samples: '0,
+          last: 1'b0,
+          cut: 1'b0
+      };
+      taken_left = taken_left + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_count <= '0;
+    end else begin
+      taken_count <= taken_left;
+    end
+    taken <= taken_next;
+  end
+
+  a_taken_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      samp_fire && samp_start |-> taken_left <= 2'd2);
+
+  a_beat_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      samp_fire && !samp_start |-> taken_count != '0);
+
+  // bursts leave in the order their start beats were taken, each with its own record
+  a_header_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && tuser[UserStart] |-> taken_count != '0 && tdata[SeqW-1:0] == taken[0].seq);
+
+  a_header_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && in_burst && beat == BeatCountW'(2) |-> tdata[LengthW-1:0] == taken[0].length);
+
+  a_end_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && tlast |-> taken_count != '0 &&
+      (tuser[UserAbort] ? taken[0].cut && tdata[LengthW-1:0] == taken[0].samples :
+      taken[0].last && !taken[0].cut && beat == BeatCountW'(HeaderBeats) +
+      BeatCountW'(taken[0].samples) - 1'b1));
+
   // rotator
   localparam int unsigned AgeW = $clog2(CordicLatency + 1);
 
@@ -117,5 +203,12 @@ bind enm_fe_out enm_fe_out_chk u_out_chk (
     .tuser(m_bb.tuser),
     .tlast(m_bb.tlast),
     .rot_start(take_sample),
-    .rot_done(rot_done)
+    .rot_done(rot_done),
+    .samp_valid(samp.valid),
+    .samp_ready(samp.ready),
+    .samp_start(samp.start),
+    .samp_last(samp.last),
+    .samp_cut(samp.cut),
+    .samp_seq(samp.rec.seq),
+    .samp_length(samp.rec.length)
 );

@@ -37,6 +37,13 @@ module enm_fe_sync_chk
     input logic [TimeW-1:0] cluster_start,
     input logic [TimeW-1:0] sample_count,
 
+    // sequencer and calculator
+    input logic seq_idle,
+    input logic calc_start,
+    input logic [1:0] calc_op,
+    input logic calc_done,
+    input logic [LengthW-1:0] push_length,
+
     // shared units
     input logic cordic_start,
     input logic cordic_done,
@@ -167,6 +174,131 @@ module enm_fe_sync_chk
       div_start, DividerLatency
   ));
 
+  // each pairing is dropped as busy exactly when two records wait and none leaves
+  a_busy_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |=> ev_busy == $past(
+      queue_depth == 2'(QueueDepth) && !pop
+  ));
+
+  // one pairing, and so one push at most, for each sample taken
+  logic pushed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (metric_valid && metric_ready && enable)) begin
+      pushed <= 1'b0;
+    end else if (push) begin
+      pushed <= 1'b1;
+    end
+  end
+
+  a_push_once :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !pushed);
+
+  a_push_length :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_length != '0);
+
+  // Queue model. A drop seen on ev_cut leaves the head and a record seen on ev_sync joins, both
+  // a cycle after the queue acted, then a pop takes the head.
+  logic [1:0] model_count;
+  logic [QueueDepth-1:0][SeqW-1:0] model_seq;
+  logic [SeqW-1:0] queued_seq;
+  logic [1:0] view_count;
+  logic [QueueDepth-1:0][SeqW-1:0] view_seq;
+  logic [1:0] model_left;
+  logic [QueueDepth-1:0][SeqW-1:0] model_next;
+
+  always_ff @(posedge clk) begin
+    queued_seq <= seq;
+  end
+
+  always_comb begin
+    view_seq   = model_seq;
+    view_count = model_count;
+    if (ev_cut && (view_count != '0)) begin
+      view_seq[0] = model_seq[1];
+      view_count  = view_count - 1'b1;
+    end
+    if (ev_sync) begin
+      view_seq[view_count[0]] = queued_seq;
+      view_count = view_count + 1'b1;
+    end
+    model_next = view_seq;
+    model_left = view_count;
+    if (pop && (view_count != '0)) begin
+      model_next[0] = view_seq[1];
+      model_left = view_count - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_count <= '0;
+    end else begin
+      model_count <= model_left;
+    end
+    model_seq <= model_next;
+  end
+
+  a_model_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) view_count == queue_depth);
+
+  a_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> view_count != '0 && rec_head.seq == view_seq[0]);
+
+  // the calculator answers each start once, within its latency
+  localparam int unsigned CalcSpanCycles = 97;
+  localparam int unsigned CalcEntryMax = 76;
+  localparam int unsigned CalcRecordMax = 295;
+  localparam logic [1:0] CalcSpan = 2'd0;
+  localparam logic [1:0] CalcEntry = 2'd1;
+
+  logic calc_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      calc_busy <= 1'b0;
+    end else if (calc_start) begin
+      calc_busy <= 1'b1;
+    end else if (calc_done) begin
+      calc_busy <= 1'b0;
+    end
+  end
+
+  a_calc_single :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) calc_start |-> !calc_busy);
+
+  a_calc_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) calc_done |-> calc_busy);
+
+  a_calc_span :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      calc_start && calc_op == CalcSpan |=> ##[0:CalcSpanCycles-1] calc_done);
+
+  a_calc_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      calc_start && calc_op == CalcEntry |=> ##[0:CalcEntryMax-1] calc_done);
+
+  a_calc_record :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      calc_start && calc_op != CalcSpan && calc_op != CalcEntry |=> ##[0:CalcRecordMax-1]
+      calc_done);
+
+  // the sequencer is idle again, and takes the next sample, within its bound of a sample
+  localparam int unsigned SeqIdleBound = 499;
+  localparam int unsigned ReadyBound = 500;
+
+  logic take;
+  assign take = metric_valid && metric_ready && enable;
+
+  a_seq_idle_within :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      take |-> ##[4:SeqIdleBound] seq_idle);
+
+  a_ready_within :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      take |-> ##[1:ReadyBound] metric_ready);
+
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) queue_depth == 2'(QueueDepth));
 
@@ -214,6 +346,11 @@ bind enm_fe_sync enm_fe_sync_chk u_sync_chk (
     .cluster_check(u_track.state == u_track.TrackUpdate),
     .cluster_start(u_track.cluster_start),
     .sample_count(u_track.cur_count),
+    .seq_idle(state == SeqIdle),
+    .calc_start(calc_start),
+    .calc_op(calc_op),
+    .calc_done(calc_done),
+    .push_length(record.length),
     .cordic_start(u_calc.cordic_start),
     .cordic_done(u_calc.cordic_done),
     .div_start(u_calc.div_start),
