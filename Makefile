@@ -227,7 +227,7 @@ mutants-fe-ci:
 		--build $(abspath $(BUILD))/mutants-fe --jobs $(JOBS)
 
 mutants-fe-equiv:
-	$(PYTHON) dv/fe/mutants/eqy/prove.py F05 F22 --build $(abspath $(BUILD))/eqy-fe --jobs $(JOBS)
+	$(PYTHON) dv/fe/mutants/eqy/prove.py F05 F13 F22 --build $(abspath $(BUILD))/eqy-fe --jobs $(JOBS)
 
 # regress: long random runs on fixed seeds, outside CI, then the frames they delivered
 .PHONY: regress

@@ -125,7 +125,7 @@ Outcomes
    * - F13
      - out
      - control
-     - survived
+     - equivalent
      - ready with valid low or in reset, see below
    * - F14
      - resamp
@@ -221,17 +221,21 @@ Equivalence proofs
 ------------------
 
 A fault that cannot change any output is proved equivalent with eqy, as for the
-HARQ block, on the smallest module that holds its line. The configuration of
-each such row is ``dv/fe/mutants/eqy/<id>/equiv.eqy``, and ``make
-mutants-fe-equiv`` runs them outside CI through ``dv/fe/mutants/eqy/prove.py``.
-The script takes the proof steps of the HARQ rows (``dv/mutants/eqy/prove.py``)
-with the front end's table: it copies ``rtl/`` to the build folder, applies the
-row's fault to the copy, runs eqy with the unchanged RTL as gold and the copy
-as gate, and fails when a partition is not proved, when a pinned partition does
-not exist, or when a partition that holds an unmatched signal was not pinned or
-did not pass its pinned strategy. Each module is read by Yosys through
-``read_slang`` in a wrapper with flat ports (``control_ports.sv``,
-``farrow_ports.sv``).
+HARQ block, on the smallest module that holds its line. The configurations of
+each such row are in ``dv/fe/mutants/eqy/<id>/``, and ``make mutants-fe-equiv``
+runs them outside CI through ``dv/fe/mutants/eqy/prove.py``. The script takes
+the proof steps of the HARQ rows (``dv/mutants/eqy/prove.py``) with the front
+end's table: it copies ``rtl/`` to the build folder, applies the row's fault to
+the copy and runs every eqy (``.eqy``) and SymbiYosys (``.sby``) configuration
+of the row with the unchanged RTL as gold and the copy as gate. The row is
+equivalent only when each of them proves. An eqy run fails when a partition is
+not proved, when a pinned partition does not exist, or when a partition that
+holds an unmatched signal was not pinned or did not pass its pinned strategy.
+That last check finds only unmatched names written out in full, not patterns.
+A SymbiYosys run fails unless it ends in a finished proof. Each module is read
+by Yosys through ``read_slang`` in a wrapper with flat ports
+(``control_ports.sv``, ``farrow_ports.sv``, ``F13/resamp_ports.sv`` and
+``F13/out_probe.sv``).
 
 F22 changes the class index of a format register access from
 ``(paddr - RegFormatBase) >> 4`` to ``(paddr + RegFormatBase) >> 4``. The index
@@ -275,13 +279,92 @@ default time limit of 15 minutes, so the script now allows three hours. The
 configuration was not checked against a fault that changes the outputs,
 because every such run repeats the slow partitions.
 
+F13 widens the output unit's ready condition from ``rst_n && samp.valid`` to
+``rst_n || samp.valid``. Out of reset it changes ``samp.ready`` only while
+``samp.valid`` is low. The resampler reads ready only through
+``samp_fire = samp_valid && samp.ready`` and
+``samp_free = !samp_valid || samp.ready``, and neither depends on it then. In a
+reset cycle in which the resampler offers a beat that the output unit could
+take, the mutant takes it. Every register of the two units that has a reset is
+reset in that cycle anyway. The others (the resampler's beat fields, the header
+words, ``rot_inc``, :math:`\theta` and the halves of its sum, the rotator's
+operands and result, ``pending_last`` and the output register) can then
+differ, but each is loaded again before it is read. The only trace at the
+ports is a different ``m_bb_tdata``, ``m_bb_tuser`` and ``m_bb_tlast`` while
+``m_bb_tvalid`` is low, and the interface specification defines those fields
+only on valid beats, in its section on the output stream.
+
+The proof has two parts, which run against the same faulty copy.
+
+``F13/resamp.eqy`` compares the resampler with a second copy whose ready is
+``samp.ready && samp_valid && rst_n``, because the original output unit never
+drives ready high outside those conditions. Its wrapper ``resamp_ports.sv``
+gives the second copy that ready under the define ``READY_GATED``. Every output
+toward the record queue, the ring and the control unit is compared, and so are
+``samp.rec`` and ``samp.delivered``. Valid, start, last, cut and the sample are
+compared as one value that is zero while valid is low and the fields plus one
+on a valid beat. Ready, the beat register, ``load_start`` and the signals that
+follow ready are left unmatched by name. The eight partitions that hold them
+are pinned to ``abc pdr``, and the other 3,346 are proved by the SAT strategy.
+
+``F13/out.sby`` is a miter in SymbiYosys (``out_miter.sv``) of the original
+and the faulty ``enm_fe_out``. Each copy is read with ``read_slang`` in the
+wrapper ``out_probe.sv``, which brings its registers out as ports, and is then
+flattened and renamed, so that both can stand in one design. The two copies
+get the same valid, reset and ``m_bb_tready``, and the same beat while valid is
+high. While valid is low, the faulty copy takes its fields from inputs of its
+own. Reset can be asserted in any cycle, and the two copies start from
+independent arbitrary states. From the first reset cycle on, the miter asserts
+that ready is equal in every cycle with reset released and valid high, that
+``m_bb_tvalid`` is equal, and that data, user and last are equal whenever
+``m_bb_tvalid`` is high. These, with the invariants below, are proved by
+k-induction of depth 2 (``smtbmc bitwuzla``).
+
+.. list-table:: Invariants of the output unit miter
+   :header-rows: 1
+
+   * - Registers of the two copies
+     - Equal
+   * - state, header index, ``advance``, ``rotating``, ``pending``,
+       ``bb_valid``, and the rotator's run flag, iteration count and done
+     - always
+   * - header words, ``rot_inc``, :math:`\theta`
+     - out of the idle state
+   * - :math:`\theta`, ``rot_inc``, low half of the :math:`\theta` sum
+     - when ``advance[0]`` is set
+   * - both halves of the :math:`\theta` sum
+     - when ``advance[1]`` is set
+   * - rotator operands and result, ``pending_last``
+     - while the rotator runs, reports done or holds a result
+   * - output data, user and last
+     - while ``bb_valid`` is set
+
+The two parts together cover the two units. By the first part, the faulty
+front end's resampler behaves as one driven by the faulty ready gated with
+valid and reset. By the second, that gated ready equals the original ready
+as long as the resampler's outputs agree. The resampler's outputs toward the
+output unit are registers, so agreement up to one cycle gives equal outputs in
+the next, and the two parts close by induction over the cycles. The proof
+leaves out the values of ``m_bb_tdata``, ``m_bb_tuser`` and ``m_bb_tlast``
+while ``m_bb_tvalid`` is low, every cycle before the first reset, and the other
+units of the front end, which see the two units only through the compared
+outputs.
+
+Both parts took 3 minutes 35 seconds on two jobs, almost all of it in the eqy
+proof (6 minutes of processor time), and the miter 3 seconds. The miter fails,
+as it must, when ready is compared while valid is low, and it does not prove
+the faults of F04 and F21 placed in the output unit instead of F13's. Comparing
+data, user and last while ``m_bb_tvalid`` is low fails even without a fault,
+because the output register has no reset. The eqy proof fails when the second
+copy's ready is also gated with ``!samp.last``. An earlier configuration, with
+the two units in one eqy proof, left the partition that holds the whole output
+unit undecided after 40 minutes.
+
 Rows not proved and not killed
 ------------------------------
 
-Three rows change nothing that a test can see, and no proof on one or two
-modules covers them. Two of them are waived, the most that the mutant rule
-allows. The third stays in the table as an expected survivor and is an open
-gap against that rule.
+Two rows change nothing that a test can see, and no proof on one or two
+modules covers them. Both are waived, the most that the mutant rule allows.
 
 F07 (waived) sets ``hold_valid_q`` in the ring when SAMPLE_COUNT is loaded,
 where the design clears it. The only effect is that a read of the word of the
@@ -303,39 +386,6 @@ and the correlator first measures the replica energy over at least 64 entries,
 one a cycle. The empty pass has long ended by then, and the next start clears
 the accumulator it touched. A proof would need the sync unit, the control unit
 and the correlator.
-
-F13 (survived) widens the output unit's ready condition from
-``rst_n && samp.valid`` to ``rst_n || samp.valid``. Out of reset it changes
-``samp.ready`` only while ``samp.valid`` is low, which the resampler ignores.
-In the first cycle of a reset that lands while the resampler offers a beat that
-the output unit could take, the mutant takes it. Every register that this
-touches with a reset is reset anyway, and the others (the resampler's beat
-register, the header words, the rotator's operands and the output data
-register) are overwritten before they are read again. The only trace at the
-ports is a different ``m_bb_tdata``, ``m_bb_tuser`` and ``m_bb_tlast`` while
-``m_bb_tvalid`` is low, so no transfer differs, but the row is not equivalent
-at the ports either. The interface specification defines those fields only on
-valid beats, so no test can kill the row.
-
-The proof in ``dv/fe/mutants/eqy/F13`` takes the resampler and the output unit
-together in the wrapper ``output_ports.sv``. It compares every output of the
-resampler toward the record queue, the ring and the control unit, and shows
-``m_bb`` as one value that is zero while ``m_bb_tvalid`` is low and the data,
-user and last bits plus one on a valid beat. A separate valid bit would be
-matched on its own and cut the mask off from the output register. The output
-unit, the resampler's beat register and the signals that follow the output
-unit's ready (``samp_free``, ``samp_fire``, ``out_pop``, ``load_cut`` and
-``burst_done``) are left unmatched, and the 25 partitions that hold them or one
-of their names are pinned to ``abc pdr``. The proof leaves out the values of
-``m_bb_tdata``, ``m_bb_tuser`` and ``m_bb_tlast`` while ``m_bb_tvalid`` is low,
-and the other units of the front end, which see the two units only through the
-compared outputs. It was stopped after 40 minutes on two jobs with 2,640 of its
-2,641 partitions proved, 24 of them by ``abc pdr``. The partition of ``m_bb``,
-which holds the whole output unit with its rotator and header words, was still
-open: the property directed proof had reached frame 22 without a
-counterexample. The row therefore stays expected to survive (``expect`` is
-``survived``), ``make mutants-fe-ci`` checks that it still does and reports it,
-and the proof is not in ``make mutants-fe-equiv``.
 
 Tests added for survivors
 -------------------------
@@ -370,6 +420,6 @@ were run against ``multipath_rising`` and ``burst_a0``. Both kill each of them,
 and the rows now name ``multipath_rising``, the shorter. A first ``make
 mutants-fe-ci`` gave 26 rows as expected and four failures, F05, F07, F09 and
 F13, whose expectations were set afterwards. With the table filled and on the
-final RTL, ``make mutants-fe-ci`` passed on two jobs: 25 rows killed, F13
-survived as expected, and F05, F07, F09 and F22 listed as not run. F05 stood as
-a survivor while its proof ran, and against ``burst_ap4`` it survives.
+final RTL, ``make mutants-fe-ci`` passed on two jobs: 25 rows killed, and F05,
+F07, F09, F13 and F22 listed as not run. F05 and F13 stood as survivors while
+their proofs ran, and they survive ``burst_ap4`` and ``reset_mid_output``.

@@ -1,4 +1,4 @@
-module output_ports
+module resamp_ports
   import enm_fe_pkg::*;
 (
     input logic clk,
@@ -20,9 +20,11 @@ module output_ports
     output logic burst_busy,
     output logic ev_cut_burst,
 
-    // m_bb: zero while valid is low, data, user and last plus one on a valid beat
-    input logic m_bb_tready,
-    output logic [SampleW+BbUserW+1:0] m_bb_beat
+    // samp: zero while valid is low, start, last, cut and sample plus one on a valid beat
+    input logic samp_ready,
+    output logic [SampleW+2:0] samp_beat,
+    output record_t samp_rec,
+    output logic [LengthW-1:0] samp_delivered
 );
 
   enm_fe_rec_if rec ();
@@ -30,10 +32,6 @@ module output_ports
   enm_fe_ring_stat_if stat ();
   enm_fe_samp_if samp ();
   enm_fe_ctrl_if ctrl ();
-  enm_axis_if #(
-      .DataW(SampleW),
-      .UserW(BbUserW)
-  ) m_bb ();
 
   assign rec.valid = rec_valid;
   assign rec.rec = rec_in;
@@ -49,11 +47,21 @@ module output_ports
   assign ctrl.enable = enable;
   assign burst_busy = ctrl.burst_busy;
   assign ev_cut_burst = ctrl.ev_cut_burst;
-  assign m_bb.tready = m_bb_tready;
+
+  // The second copy sees ready only out of reset and with a beat offered, which is all
+  // that the original output unit ever drives.
+`ifdef READY_GATED
+  assign samp.ready = samp_ready && samp.valid && rst_n;
+`else
+  assign samp.ready = samp_ready;
+`endif
 
   // Valid and the masked fields are compared as one value. A port bit equal to valid would
-  // be matched on its own and cut the mask off from the output register.
-  assign m_bb_beat = m_bb.tvalid ? {1'b0, m_bb.tdata, m_bb.tuser, m_bb.tlast} + 1'b1 : '0;
+  // be matched on its own and cut the mask off from the beat register.
+  assign samp_beat = samp.valid ?
+      {1'b0, samp.start, samp.last, samp.cut, samp.sample_q, samp.sample_i} + 1'b1 : '0;
+  assign samp_rec = samp.rec;
+  assign samp_delivered = samp.delivered;
 
   enm_fe_resamp u_resamp (
       .clk(clk),
@@ -63,13 +71,6 @@ module output_ports
       .stat(stat.reader),
       .samp(samp.source),
       .ctrl(ctrl.resamp)
-  );
-
-  enm_fe_out u_out (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .samp (samp.sink),
-      .m_bb (m_bb.source)
   );
 
 endmodule
