@@ -9,8 +9,8 @@ and sums are exact unless a rounding or truncation is written. Times are
 sample counts modulo :math:`2^{32}`, positions are counts with 16 fraction
 bits modulo :math:`2^{48}`, and phases are fractions of a turn in units of
 :math:`2^{-32}`, modulo :math:`2^{32}`. The constant tables (filter, Farrow
-coefficients, CORDIC angles) come from the design script and are part of this
-specification.
+coefficients, CORDIC angles, half-sample interpolator and fraction correction)
+come from the design script and are part of this specification.
 
 CORDIC
 ------
@@ -116,10 +116,73 @@ The candidates are the first 8 arrivals and the strongest arrival (largest
 arrival. The reference arrival :math:`t` is the
 earliest candidate with :math:`M(t) \cdot 2^{16} \geq \mathrm{REF\_RATIO}
 \cdot M_{max}`, and the cluster's
-history entry holds :math:`t`, the magnitudes :math:`A_{-}, A_0, A_{+}` of
-:math:`(C^I, C^Q)` at samples :math:`t - 1, t, t + 1` (vectoring CORDIC,
-W = 18, 20-bit results), :math:`M_{max}`, and :math:`E_w(t)`. A cluster with
-no arrival is discarded.
+history entry holds :math:`t`, the fraction :math:`f` of the reference arrival
+(below), :math:`M_{max}`, and :math:`E_w(t)`. A cluster with no arrival is
+discarded.
+
+Refinement
+----------
+
+The fraction :math:`f` places the reference arrival :math:`t` between samples,
+in units of :math:`2^{-16}` samples. It is computed when the cluster completes,
+from the correlation :math:`C(t-1)`, :math:`C(t)` and :math:`C(t+1)` that the
+candidate carries, and uses the three interpolator coefficients
+:math:`h_0, h_1, h_2` (``HalfCoef``, 16 bits, 15 fraction bits) and the
+correction table :math:`W` (``FractionCorrection``, 97 signed entries of
+magnitude below :math:`2^{10}`) of the design script. For this release
+:math:`(h_0, h_1, h_2) = (-6034, 22803, 16422)`.
+
+The three values are first shifted together, so that the CORDIC sees them
+near full scale and its truncation does not bias a weak peak, and so that the
+half-sample values below never saturate. With :math:`m` the largest magnitude
+of their six components, the shift is :math:`s = 15 - \lfloor \log_2 m
+\rfloor` for :math:`m > 0` (from 15 down to :math:`-2`), and :math:`s = 0` for
+:math:`m = 0`. Below, :math:`C(k)` stands for :math:`C(k) \cdot 2^s` when
+:math:`s \geq 0` and for :math:`\lfloor C(k) \cdot 2^s \rfloor` (an arithmetic
+right shift) when :math:`s < 0`. Every component is then below :math:`2^{16}` in
+magnitude, and the half-sample values below :math:`1.39 \cdot 2^{16}`, so the
+saturation of :math:`H_{\pm}` never acts. The
+correlation half a sample after and half a sample before the arrival is, for I
+and Q alike,
+
+.. math::
+
+   H_{+} = \mathrm{sat}\bigl((h_0 C(t-1) + h_1 C(t) + h_2 C(t+1) + 2^{14})
+   \ggg 15,\ 18\bigr)
+
+.. math::
+
+   H_{-} = \mathrm{sat}\bigl((h_2 C(t-1) + h_1 C(t) + h_0 C(t+1) + 2^{14})
+   \ggg 15,\ 18\bigr)
+
+The five magnitudes :math:`B_{-2}, B_{-1}, B_0, B_1, B_2` are those of
+:math:`C(t-1)`, :math:`H_{-}`, :math:`C(t)`, :math:`H_{+}` and :math:`C(t+1)`,
+from the vectoring CORDIC (W = 18, 20-bit results), so :math:`B_k` lies
+:math:`k/2` samples from :math:`t`. The centre :math:`j` is 0 when
+:math:`B_0 \geq B_{-1}` and :math:`B_0 \geq B_1`. Otherwise :math:`j = 1` when
+:math:`B_1 > B_{-1}`, and :math:`j = -1` when not. With
+
+.. math::
+
+   p = B_{j+1} - B_{j-1}, \qquad q = 2(2B_j - B_{j-1} - B_{j+1})
+
+the vertex offset is :math:`v = \min(\lfloor |p| \cdot 2^{15} / q \rfloor,
+2^{14})` carrying the sign of :math:`p` when :math:`q > 0` (one division,
+numerator below :math:`2^{35}`). When :math:`q \leq 0` it is 0 for
+:math:`j = 0`, and :math:`2^{14}` carrying the sign of :math:`p` for
+:math:`j \neq 0`, the clamp towards the larger outer magnitude, so that a
+change of one LSB in a magnitude cannot move the vertex by a quarter sample. The vertex
+:math:`u = j \cdot 2^{15} + v` lies within :math:`\pm 3 \cdot 2^{14}`, and the
+fraction is
+
+.. math::
+
+   f = \begin{cases} u + W[u \gg 9] & u \geq 0 \\
+   u - W[(-u) \gg 9] & u < 0 \end{cases}
+
+which lies within :math:`\pm (3 \cdot 2^{14} - 1)` and fits 17 signed bits.
+The refined time of the cluster is :math:`T = t \cdot 2^{16} + f` (48 bits,
+modulo :math:`2^{48}`).
 
 Pairing
 -------
@@ -143,13 +206,8 @@ the oldest entry leaves and is counted unpaired when :math:`b - t_e > S`, at
 most one entry per sample. The span :math:`S` is the one computed at the last
 completion, or when detection started.
 
-Refinement. For each cluster of the pair, with :math:`p = A_{+} - A_{-}` and
-:math:`q = 2(2A_0 - A_{-} - A_{+})`: if :math:`q \leq 0` the fraction is 0,
-otherwise :math:`f = \min(\lfloor |p| \cdot 2^{16} / q \rfloor, 2^{15})`
-carrying the sign of :math:`p`. The refined time is :math:`T = t \cdot 2^{16}
-+ f` (48 bits). The first cluster gives :math:`T_1`, the second :math:`T_2`.
-
-Scale and start. With :math:`\delta = T_2 - T_1` (modulo :math:`2^{48}`, less
+Scale and start. The refined time of the paired entry gives :math:`T_1`, and
+that of the new cluster :math:`T_2`. With :math:`\delta = T_2 - T_1` (modulo :math:`2^{48}`, less
 than :math:`2^{30}`) and :math:`D` of the paired class:
 
 .. math::

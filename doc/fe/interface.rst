@@ -188,8 +188,8 @@ beat carries Q in bits 31:16 and I in bits 15:0, both two's complement.
    * - 1
      - 31:0
      - integer part of the refined first arrival :math:`T_1` (bits 47:16, so
-       a negative fraction shows as the count before the arrival with a
-       fraction above one half)
+       a negative fraction :math:`f` shows as the count before the arrival
+       with the fraction :math:`2^{16} + f`)
    * - 2
      - 31:16
      - fraction of :math:`T_1` in units of :math:`2^{-16}` sample

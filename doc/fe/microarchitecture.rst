@@ -123,9 +123,9 @@ Cycle budget
    * - sync, per processed sample: cluster tracking and ageing
      - under 10
      - 3,840
-   * - sync, per completed cluster: candidate choice, 3 magnitudes, pairing
-       (8 entries x 8 classes), 4 divisions, multiplies
-     - about 500
+   * - sync, per completed cluster: candidate choice, 2 half-sample values,
+       5 magnitudes, pairing (8 entries x 8 classes), 3 divisions, multiplies
+     - about 600
      - one completion per CLUSTER_SPAN samples
    * - resamp and out, per output sample
      - at most 64
@@ -133,6 +133,94 @@ Cycle budget
 
 Every multiplier is registered on its inputs and outputs, and products wider
 than 16 x 16 bits are split across pipeline stages.
+
+Peak refinement
+---------------
+
+The sync unit places each reference arrival between samples from the
+correlation at :math:`t - 1`, :math:`t` and :math:`t + 1`, which the
+candidate store already holds. The three values are shifted left together
+towards full scale, interpolated to half a sample either side by a three-tap
+filter, and the five magnitudes of this half-sample grid come from the
+CORDIC. A parabola through the largest of the three inner magnitudes and its
+two neighbours gives the vertex, and a table indexed by the vertex removes
+the bias that the grid leaves on an ideal peak (Doppler front end arithmetic,
+section "Refinement"). The interpolator is the least-squares half-sample
+delay over the flat 16 kHz band at 24 kHz, and the table inverts the grid's
+response to an ideal peak of that band. Both come from the design script, whose report
+(``make fe-tables-report``) gives a worst bias on that peak of 0.0465 samples
+for the parabola on three magnitudes, 0.0123 for the grid and 0.0008 with
+the table.
+
+The refinement was chosen on the timing split of ``make fe-targets``, which
+refines the 2,000 bursts of the timing run at -9 dB and their noise-free twins
+with each option in the floating-point model. The noise column is the rms
+difference between a burst and its twin at the first data sample, which is
+where most misses occur.
+
+.. list-table:: Refinement options, floating-point model, 2,000 bursts at -9 dB
+   :header-rows: 1
+
+   * - Option
+     - Hardware beyond the three-point parabola
+     - Within 0.25
+     - Noise-free worst
+     - Noise, first sample
+   * - parabola on three magnitudes
+     - none
+     - 98.40%
+     - 0.075
+     - 0.0938
+   * - the same, bias removed by the exact inverse of its response
+     - a table indexed by the fraction
+     - 99.05%
+     - 0.020
+     - 0.0930
+   * - least-squares parabola over five magnitudes
+     - two stored correlation values, two magnitudes, a five-point fit
+     - 60.10%
+     - 0.396
+     - 0.2071
+   * - half-sample grid, uncorrected
+     - two magnitudes, ten products
+     - 99.10%
+     - 0.037
+     - 0.0906
+   * - half-sample grid with its table (chosen)
+     - two magnitudes, ten products, a table of 97 entries
+     - 99.25%
+     - 0.021
+     - 0.0907
+   * - maximum of :math:`|c|` by correlation at fractional lags
+     - correlations of the replica length at fractional lags
+     - 99.35%
+     - 0.020
+     - 0.0895
+
+The parabola on magnitudes is biased by up to 0.075 samples on these bursts,
+and its table removes the bias but not its noise, which the complex values
+carry better. The five-point fit fails because the samples two away from the
+peak lie outside the main lobe. The half-sample grid comes within 1.5% of the
+noise of the exact maximum of :math:`|c|` at the cost of two magnitudes and
+ten products per cluster, against two more correlations of 1,024 taps for a
+fine correlation. Its table is a lookup and an add.
+
+None of the options reaches 99.3% with margin, because the miss that is left
+is noise at the level of the exact maximum. Every noise-free twin lies within
+0.021 samples of the truth, and the noise alone, the difference between a
+burst and its twin, leaves 15 bursts outside 0.25, as many as the full
+error. The noise on one peak time is 0.072 samples rms, and the start
+rule weighs the first peak by :math:`1 + (K - L)/D = 1.23` and the second by
+:math:`-0.23`, so the first data sample carries 0.091 samples rms, and 0.25
+lies 2.75 times that from the truth. The noise-free worst of 0.021 at
+:math:`a = -4 \cdot 10^{-3}` belongs to the start rule as well, because the
+exact peak times leave 0.020 there (about :math:`K a^2`).
+
+The normalizing shift keeps the CORDIC's truncation, a few LSBs on magnitudes
+of about 1,600 at -9 dB, from biasing the vertex of a weak peak. Without it
+the timing run of ``make fe-targets`` placed 1,983 bursts of the bit-exact
+model within 0.25 samples, and with it 1,985, as many as the floating-point
+model.
 
 Flow control
 ------------

@@ -107,24 +107,28 @@ Floating-point model
 ``fe_float.py`` runs the same algorithm in double precision: mixing with an
 exact phase, the design's filter taps, correlation with the unquantized
 replica, the metric :math:`|c|^2 / (E_r E_w)` against THRESHOLD /
-:math:`2^{16}`, the same cluster and pairing rules, magnitudes without the
-CORDIC, the parabola without rounding (clamped to half a sample), and the
-record arithmetic, Farrow interpolation and rotation without rounding. It
-consumes every record at once.
+:math:`2^{16}`, the same cluster and pairing rules, the refinement on the
+half-sample grid with the design's interpolator and correction table but
+without the normalizing shift, the CORDIC or rounding (the vertex clamped to a
+quarter sample), and the record arithmetic, Farrow interpolation and rotation
+without rounding. It consumes every record at once.
 
 Target measurement
 ------------------
 
 ``scripts/fe_targets.py`` (``make fe-targets``) measures each target of the
 model on the default format: a replica of 1,024 samples, D = 4,096, L = 64,
-N = 2,944, carrier 24 kHz. The registers are those software would set for
-it, and the script prints them.
+N = 2,944, carrier 24 kHz. The default format is the reset state of the block,
+so the script writes only the replica, REPLICA_LEN, REPLICA_K and CTRL, and
+prints these writes and the other registers read back. ``--set NAME=VALUE``
+adds a register write for a comparison. The reset values are the operating
+point below.
 
 .. list-table::
    :header-rows: 1
 
    * - Register
-     - Value
+     - Reset value
      - Reason
    * - THRESHOLD
      - 1,100 (0.0168)
@@ -138,11 +142,11 @@ it, and the script prints them.
      - 4,211
      - :math:`a_{max} = 4 \times 10^{-3}`
    * - REPLICA_K
-     - 1,024
+     - 1,024, also written
      - range-Doppler constant of the sweep
-   * - CLUSTER_SPAN, CARRIER
-     - reset values
-     - 20 ms, 24 kHz
+   * - CLUSTER_SPAN, CARRIER, format class 0
+     - 480, 24 kHz, the default format
+     - 20 ms, the carrier and the burst of the targets
 
 Each burst is played from reset in a stream of its own, with
 :math:`a` drawn uniformly in :math:`\pm 4 \times 10^{-3}`. A burst is synced
@@ -168,6 +172,18 @@ truth, which tells its chirps from any other cluster. Every other record counts 
    * - timing
      - 2,000 bursts at -9 dB. The worst data sample of each synced burst is
        compared with the truth.
+   * - timing split
+     - Bias and noise of the timing, both models. First 144 noise-free
+       bursts, 9 values of :math:`a` from :math:`-4 \times 10^{-3}` to
+       :math:`+4 \times 10^{-3}` by 16 fractional positions of the peak,
+       where each refined time is also compared with the band-limited maximum
+       of :math:`|c|` (a correlation at fractional lags). Then the 2,000
+       timing bursts, each against a noise-free twin with the same seed and
+       :math:`a`: the twin's error is the bias and the difference is the
+       noise. The same bursts are also refined by the other options of the
+       design in the floating-point model (Doppler front end
+       microarchitecture, section "Peak refinement"). ``--only timing-split``
+       runs it alone.
    * - chain fidelity
      - 20 noise-free bursts. The bit-exact ddc, resampler and rotator are
        given the true step and start, rot follows from the step as in the
@@ -182,9 +198,9 @@ or a run fails.
 Results
 ~~~~~~~
 
-``make fe-targets`` (run as ``scripts/fe_targets.py --jobs 2``, fixed seeds)
-gave the figures below with the registers of the table above. Five targets
-were met and the timing target was missed.
+``make fe-targets`` (run as ``scripts/fe_targets.py --jobs 3``, fixed seeds,
+856 s) gave the figures below at the reset values of the registers. All six
+targets were met.
 
 .. list-table::
    :header-rows: 1
@@ -210,10 +226,10 @@ were met and the timing target was missed.
      - none
      - met
    * - timing at -9 dB
-     - 1,967 of 2,000 synced bursts (98.35%), 99th percentile of the worst
-       sample 0.266
+     - 1,985 of 2,000 synced bursts (99.25%), 99th percentile of the worst
+       sample 0.242; floating-point model 99.25%
      - at least 99% within 0.25
-     - missed
+     - met
    * - chain fidelity
      - worst error -50.8 dB over 20 bursts
      - at most -45 dB
@@ -247,17 +263,99 @@ were met and the timing target was missed.
      - 0
      - 0
 
-The timing miss belongs to the algorithm and not to its arithmetic, because
-the floating-point model places 98.40% of the same bursts within 0.25
-samples. Near the 99% point the error is noise on the two refined peak
-times, and the start :math:`T_1 + L \cdot \mathit{step} + K a` extrapolates
-the first peak's error back over K samples, which multiplies it by
-:math:`1 + (K - L)/D`, 1.23 for the default format. The two bursts missed at -12 dB each had one chirp peak below the
-threshold.
+The two bursts missed at -12 dB each had one chirp peak below the threshold.
+The refinement does not enter detection or pairing, and the sync rate, the
+curve and the false-sync runs gave the same figures as with the earlier
+parabola on three magnitudes, which placed 1,967 bursts (98.35%) within 0.25
+samples.
 
-With REF_RATIO at its reset value of 6,554 (10 dB), the timing run
-(``scripts/fe_targets.py --only timing --set REF_RATIO=6554``) placed 1,959
-of 2,000 bursts (97.95%) within 0.25 samples. A sampled sidelobe of the
-replica, raised by noise to within 10 dB of the peak, is then sometimes taken
-as the reference arrival, and the burst is read off by the distance of that
-sidelobe from the peak.
+The timing split of the same run divides the timing error into bias and
+noise. On noise-free bursts the refined peak times lie within 0.002 samples
+of the band-limited maximum of :math:`|c|` in both models, and the worst data
+sample is set by the start rule, which leaves about :math:`K a^2` even with
+exact peak times.
+
+.. list-table:: Timing split, noise-free, 16 peak fractions for each value of a
+   :header-rows: 1
+
+   * - :math:`a`
+     - Worst sample, float, fixed
+     - Peak time error, float, fixed
+     - Worst sample from exact peaks
+   * - :math:`-4 \cdot 10^{-3}`
+     - 0.021, 0.021
+     - 0.001, 0.001
+     - 0.020
+   * - :math:`-2 \cdot 10^{-3}`
+     - 0.007, 0.007
+     - 0.001, 0.001
+     - 0.006
+   * - 0
+     - 0.001, 0.001
+     - 0.001, 0.001
+     - 0.000
+   * - :math:`+2 \cdot 10^{-3}`
+     - 0.004, 0.004
+     - 0.001, 0.002
+     - 0.002
+   * - :math:`+4 \cdot 10^{-3}`
+     - 0.015, 0.014
+     - 0.002, 0.002
+     - 0.013
+   * - all 9 values
+     - 0.021, 0.021
+     - 0.002, 0.002
+     - 0.020
+
+.. list-table:: Timing split at -9 dB, 2,000 bursts against their noise-free twins
+   :header-rows: 1
+
+   * - Model
+     - Within 0.25
+     - Bias, worst and rms at the first sample
+     - Noise rms, first sample, last sample, peak time
+     - Within 0.25 on noise alone
+   * - floating-point
+     - 99.25%
+     - 0.021, 0.0054
+     - 0.0907, 0.0508, 0.0721
+     - 99.25%
+   * - bit-exact
+     - 99.25%
+     - 0.021, 0.0054
+     - 0.0907, 0.0508, 0.0721
+     - 99.25%
+
+The miss that is left is noise. The noise on a peak time is close to that of
+the exact maximum of :math:`|c|` (Doppler front end microarchitecture,
+section "Peak refinement"), and the start rule :math:`T_1 + L \cdot
+\mathit{step} + K a` weighs the first peak's error by :math:`1 + (K - L)/D =
+1.23` and the second's by :math:`-0.23`, so the first data sample carries
+0.091 samples rms.
+The same split of the earlier parabola on three magnitudes, in the
+floating-point model on the same bursts, gave 98.40% within 0.25, a bias of up
+to 0.075 samples and 0.094 samples rms of noise at the first sample.
+
+The reset values serve this refinement. The timing run alone with one more
+register write (``scripts/fe_targets.py --only timing --set NAME=VALUE``, the
+timing run of ``make fe-targets``) gave the figures below, in both models
+alike.
+
+.. list-table:: Timing at -9 dB at other register values
+   :header-rows: 1
+
+   * - Write
+     - Within 0.25
+   * - none (reset values)
+     - 1,985 of 2,000 (99.25%)
+   * - REF_RATIO = 6,554 (10 dB)
+     - 1,977 of 2,000 (98.85%)
+   * - REF_RATIO = 41,350 (2 dB)
+     - 1,985 of 2,000 (99.25%)
+   * - THRESHOLD = 1,638
+     - 1,985 of 2,000 (99.25%)
+
+At 10 dB a sampled sidelobe of the replica, raised by noise to within 10 dB of
+the peak, is sometimes taken as the reference arrival, and the burst is read
+off by the distance of that sidelobe from the peak.
+

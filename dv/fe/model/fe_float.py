@@ -49,16 +49,16 @@ class FloatRecord:
 
 
 class FloatSync(fm.Sync):
-    def magnitude(self, value):
-        return float(np.hypot(value[0], value[1]))
+    def fraction(self, arrival):
+        return peak_fraction(complex(*arrival.before), complex(*arrival.at), complex(*arrival.after))
 
     def above_ratio(self, metric, metric_max, settings):
         return metric >= (settings.ref_ratio & 0xFFFF) / 2.0**16 * metric_max
 
     def make_record(self, first, second, format_class, settings, count):
         spacing = settings.format_d[format_class]
-        first_refined = first.time + parabola(first.magnitudes)
-        second_refined = first.time + fm.sdiff32(second.time, first.time) + parabola(second.magnitudes)
+        first_refined = first.time + first.fraction
+        second_refined = first.time + fm.sdiff32(second.time, first.time) + second.fraction
         delta = second_refined - first_refined
         step = delta / spacing
         scale = spacing / delta - 1
@@ -70,12 +70,30 @@ class FloatSync(fm.Sync):
                            first.energy, count)
 
 
-def parabola(magnitudes):
-    minus, zero, plus = magnitudes
-    q = 2 * (2 * zero - minus - plus)
-    if q <= 0:
-        return 0.0
-    return float(np.clip((plus - minus) / q, -0.5, 0.5))
+def grid_vertex(before, at, after):
+    coef = np.array(fm.tables()["half_coef"]) / 2.0**15
+    values = np.array([before, at, after])
+    early = np.dot(coef[::-1], values)
+    late = np.dot(coef, values)
+    grid = np.abs([before, early, at, late, after])
+    centre = fm.grid_centre(grid)
+    left, middle, right = grid[centre + 1:centre + 4]
+    q = 2 * (2 * middle - left - right)
+    if q > 0:
+        offset = float(np.clip((right - left) / q, -0.5, 0.5))
+    else:
+        offset = 0.0 if centre == 0 else 0.5 * float(np.sign(right - left))
+    return 0.5 * (centre + offset)
+
+
+def correct(vertex):
+    table = fm.tables()
+    step = table["correction"][int(abs(vertex) * 2 ** (16 - table["correction_shift"]))] / 2.0**16
+    return vertex + step if vertex >= 0 else vertex - step
+
+
+def peak_fraction(before, at, after):
+    return correct(grid_vertex(before, at, after))
 
 
 def farrow(baseband, positions):

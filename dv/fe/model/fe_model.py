@@ -46,6 +46,9 @@ def tables():
         "farrow_taps": int(table["farrow_taps"]),
         "farrow_order": int(table["farrow_order"]),
         "farrow_coef": coef,
+        "half_coef": [int(v) for v in table["half_coef"]],
+        "correction_shift": int(table["correction_shift"]),
+        "correction": [int(v) for v in table["correction"]],
     }
 
 
@@ -296,7 +299,7 @@ class Arrival:
 @dataclass
 class Entry:
     time: int
-    magnitudes: tuple
+    fraction: int
     metric: int
     energy: int
 
@@ -341,16 +344,69 @@ def in_span(count, first, last):
     return sdiff32(count, first) >= 0 and sdiff32(last, count) >= 0
 
 
-def refine(entry):
-    minus, zero, plus = entry.magnitudes
-    p = plus - minus
-    q = 2 * (2 * zero - minus - plus)
-    fraction = 0
+def half_samples(before, at, after):
+    # correlation half a sample before and after the arrival
+    coef = tables()["half_coef"]
+    values = (before, at, after)
+
+    def interpolate(taps):
+        return tuple(sat((sum(c * v[rail] for c, v in zip(taps, values)) + (1 << 14)) >> 15, 18)
+                     for rail in (0, 1))
+
+    return interpolate(coef[::-1]), interpolate(coef)
+
+
+def grid_centre(grid):
+    # grid holds the magnitudes at -1, -1/2, 0, +1/2, +1 sample
+    if grid[2] >= grid[1] and grid[2] >= grid[3]:
+        return 0
+    return 1 if grid[3] > grid[1] else -1
+
+
+def normalize(before, at, after):
+    # common shift that brings the largest component to 2^15 up to 2^16 - 1, to the right for
+    # values of 2^16 and more, so that the half-sample values never saturate
+    largest = max(abs(v) for value in (before, at, after) for v in value)
+    shift = 16 - largest.bit_length() if largest else 0
+    if shift < 0:
+        return tuple(tuple(v >> -shift for v in value) for value in (before, at, after))
+    return tuple(tuple(v << shift for v in value) for value in (before, at, after))
+
+
+def peak_fraction(before, at, after):
+    before, at, after = normalize(before, at, after)
+    early, late = half_samples(before, at, after)
+    return grid_fraction([cordic_vector(v[0], v[1], 18) for v in (before, early, at, late, after)])
+
+
+def grid_vertex(grid):
+    centre = grid_centre(grid)
+    left, middle, right = grid[centre + 1:centre + 4]
+    p = right - left
+    q = 2 * (2 * middle - left - right)
+    offset = 0
     if q > 0:
-        fraction = min(divide(abs(p) << 16, q), 1 << 15)
-        if p < 0:
-            fraction = -fraction
-    return ((entry.time << 16) + fraction) & MASK48
+        offset = min(divide(abs(p) << 15, q), 1 << 14)
+    elif centre != 0:
+        # no vertex beside an off-centre maximum: clamp towards the larger side
+        offset = 1 << 14
+    if p < 0:
+        offset = -offset
+    return (centre << 15) + offset
+
+
+def correct(vertex):
+    table = tables()
+    step = table["correction"][abs(vertex) >> table["correction_shift"]]
+    return vertex + step if vertex >= 0 else vertex - step
+
+
+def grid_fraction(grid):
+    return correct(grid_vertex(grid))
+
+
+def refine(entry):
+    return ((entry.time << 16) + entry.fraction) & MASK48
 
 
 def record_arithmetic(first, second, format_class, settings):
@@ -401,12 +457,11 @@ class Sync:
 
     # arithmetic, replaced by the floating-point model
 
-    def magnitude(self, value):
-        return cordic_vector(value[0], value[1], 18)
+    def fraction(self, arrival):
+        return peak_fraction(arrival.before, arrival.at, arrival.after)
 
     def make_entry(self, arrival, metric_max):
-        magnitudes = tuple(self.magnitude(v) for v in (arrival.before, arrival.at, arrival.after))
-        return Entry(arrival.time, magnitudes, metric_max, arrival.energy)
+        return Entry(arrival.time, self.fraction(arrival), metric_max, arrival.energy)
 
     def above_ratio(self, metric, metric_max, settings):
         return metric << 16 >= (settings.ref_ratio & 0xFFFF) * metric_max

@@ -295,6 +295,129 @@ def test_stop_clears_without_counting():
     assert sync.history == [] and sync.cluster is None and not events
 
 
+# peak refinement
+
+def test_normalization_by_hand():
+    # largest component 3000 has 12 bits, so the shift is 4
+    assert fm.normalize((1000, -200), (3000, 500), (2000, 100)) == ((16000, -3200), (48000, 8000), (32000, 1600))
+    assert fm.normalize((0, 0), (1, 1), (0, 1)) == ((0, 0), (32768, 32768), (0, 32768))
+    assert fm.normalize((0, 0), (32767, 0), (0, 0)) == ((0, 0), (65534, 0), (0, 0))
+    assert fm.normalize((0, 0), (-32768, 0), (0, 0)) == ((0, 0), (-32768, 0), (0, 0))
+    assert fm.normalize((5, -131072), (0, 0), (0, 0)) == ((1, -32768), (0, 0), (0, 0))
+    assert fm.normalize((70000, -3), (0, 0), (0, 0)) == ((35000, -2), (0, 0), (0, 0))
+    assert fm.normalize((0, 0), (0, 0), (0, 0)) == ((0, 0), (0, 0), (0, 0))
+
+
+def test_half_sample_values_by_hand():
+    assert fm.tables()["half_coef"] == [-6034, 22803, 16422]
+    # late I: -6034 * 1000 + 22803 * 3000 + 16422 * 2000 = 95219000, plus 2^14, >> 15 gives 2906
+    # early Q: 16422 * -200 + 22803 * 500 - 6034 * 100 = 7513700, plus 2^14, >> 15 gives 229
+    early, late = fm.half_samples((1000, -200), (3000, 500), (2000, 100))
+    assert late == (2906, 435) and early == (2221, 229)
+    # the coefficients sum to 33191 / 32768, so three full-scale values clamp to 18 bits
+    assert fm.half_samples((131071, 0), (131071, 0), (131071, 0)) == ((131071, 0), (131071, 0))
+    assert fm.half_samples((-131072, 5), (-131072, 5), (-131072, 5)) == ((-131072, 5), (-131072, 5))
+
+
+@pytest.mark.parametrize("grid, vertex, fraction", [
+    # centre 0: 10 * 2^15 // 60 = 5461, bin 10 adds 503
+    ([100, 180, 200, 190, 120], 5461, 5964),
+    # centre 0 and p < 0: -(45 * 2^15 // 110), bin 26 takes 787 off
+    ([100, 195, 200, 150, 60], -13405, -14192),
+    # centre -1/2: -2^15 + 100 * 2^15 // 240, bin 37
+    ([100, 210, 200, 150, 90], -19115, -19493),
+    # equal half-sample magnitudes take the early one: -2^15 + 110 * 2^15 // 240, bin 34
+    ([90, 205, 200, 205, 90], -17750, -18264),
+    # centre +1/2 with q = 10: 15 * 2^15 // 10 clamps to 2^14, bin 96 takes 778 off
+    ([50, 100, 120, 130, 135], 49152, 48374),
+    # q < 0 beside an off-centre maximum clamps towards the larger side, bin 96 takes 778 off
+    ([50, 100, 120, 130, 145], 49152, 48374),
+    # q = 0 at the centre, bin 0 holds 0
+    ([100, 150, 150, 150, 100], 0, 0),
+])
+def test_grid_fraction_by_hand(grid, vertex, fraction):
+    table = fm.tables()["correction"]
+    assert (table[0], table[10], table[26], table[34], table[37], table[64], table[96]) == \
+        (0, 503, 787, 514, 378, 0, -778)
+    assert fm.grid_vertex(grid) == vertex
+    assert fm.grid_fraction(grid) == fraction
+
+
+def test_refined_time_from_time_and_fraction():
+    assert fm.refine(fm.Entry(5, -19493, 0, 0)) == 5 * 65536 - 19493
+    assert fm.refine(fm.Entry(0, -1, 0, 0)) == fm.MASK48
+    assert fm.refine(fm.Entry(fm.MASK32, 48374, 0, 0)) == ((fm.MASK32 << 16) + 48374) & fm.MASK48
+    # the correction never carries a fraction past three quarters of a sample
+    assert max(abs(fm.correct(u)) for u in range(-3 << 14, (3 << 14) + 1)) < 3 << 14
+
+
+def refinement_grid(before, at, after):
+    before, at, after = fm.normalize(before, at, after)
+    early, late = fm.half_samples(before, at, after)
+    return [fm.cordic_vector(v[0], v[1], 18) for v in (before, early, at, late, after)]
+
+
+@pytest.mark.parametrize("values, centre, vertex, fraction", [
+    # late neighbour one CORDIC step above the late half-sample value: vertex clamped
+    (((29215, 10392), (36935, 11989), (36935, -11989)), 1, 49152, 48374),
+    # the same with q = -2 keeps the clamp, so one LSB does not move the time
+    (((29215, 10488), (36935, 11989), (36935, -11989)), 1, 49152, 48374),
+    # values of 2^16 and more are shifted right, so a peak half way to t + 1 reads half a sample
+    (((131000, 0), (131071, 0), (131071, 0)), 1, 32768, 32768),
+    # equal neighbours: equal half-sample magnitudes above the centre take the early one
+    (((49000, 0), (50000, 0), (49000, 0)), -1, -22864, -23023),
+    # the largest normalizing shift, 15
+    (((0, 0), (1, 1), (0, 1)), 0, 14714, 15464),
+])
+def test_refinement_corners(values, centre, vertex, fraction):
+    grid = refinement_grid(*values)
+    assert fm.grid_centre(grid) == centre
+    assert fm.grid_vertex(grid) == vertex
+    assert fm.peak_fraction(*values) == fraction
+
+
+# bias of the refinement on an ideal peak of the flat 16 kHz band sampled at 24 kHz,
+# and of the whole chain on noise-free bursts, against the bounds of the timing budget
+PEAK_BIAS_BOUND = 0.005
+CHAIN_BIAS_BOUND = 0.05
+
+
+def ideal_peak(fraction, amplitude, phase):
+    values = amplitude * np.sinc(2 / 3 * (np.arange(-1, 2) - fraction)) * np.exp(1j * phase)
+    return [(int(round(v.real)), int(round(v.imag))) for v in values]
+
+
+@pytest.mark.parametrize("amplitude", [300.0, 1000.0, 60000.0])
+def test_refinement_bias_on_an_ideal_peak(amplitude):
+    import fe_float as ff
+    worst = 0.0
+    for fraction in np.linspace(-0.5, 0.5, 201):
+        values = ideal_peak(fraction, amplitude, 2.0 * fraction + 0.3)
+        fixed = fm.peak_fraction(*values) / 2**16
+        floating = ff.peak_fraction(*[complex(*v) for v in values])
+        assert abs(fixed - floating) < 2e-3
+        worst = max(worst, abs(fixed - fraction), abs(floating - fraction))
+    assert worst <= PEAK_BIAS_BOUND
+
+
+@pytest.mark.parametrize("scale", [-4e-3, 0.0, 4e-3])
+def test_noise_free_timing_bias(scale):
+    import fe_float as ff
+    for fraction in (0.0, 0.25, 0.5, 0.75):
+        lead = (1024 + 256) * 4 + 4 * fraction
+        stream, chirp, fmt = fs.burst_stream(scale=scale, seed=21, lead=lead)
+        truth = stream.truths[0]
+        model = configured_model(chirp)
+        model.run(stream.samples)
+        (burst,) = model.bursts
+        positions = (burst.record.start * 2**14 + np.arange(fmt.length) * burst.record.step) / 2**30
+        assert np.max(np.abs(positions - truth.positions)) <= CHAIN_BIAS_BOUND
+        ideal = chirp(np.arange(chirp.length) / fs.BASEBAND_RATE)
+        (record,) = ff.FloatChain(ideal, model.settings).run(stream.samples)[0]
+        positions = record.start + np.arange(fmt.length) * record.step
+        assert np.max(np.abs(positions - truth.positions)) <= CHAIN_BIAS_BOUND
+
+
 # resampling and output
 
 def test_farrow_on_a_tone_and_beats():
@@ -495,7 +618,6 @@ def test_float_model_syncs_a_clean_burst():
     chain = ff.FloatChain(ideal, settings)
     (record,) = chain.run(stream.samples)[0]
     assert abs(record.start - stream.truths[0].positions[0]) < 0.25
-    # the parabola's bias, up to about 0.1 sample a peak, bounds the spacing error
     assert abs(record.step - 1 / (1 - 3e-3)) < 0.2 / fmt.spacing
 
 
