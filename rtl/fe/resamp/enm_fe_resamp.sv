@@ -297,9 +297,11 @@ module enm_fe_resamp
     end
   end
 
+  // The fields load in every check cycle, also one that drops the record, so the ring test
+  // stays off their enables. No beat is pending in StCheck, and samp_valid keeps a drop unseen.
   always_ff @(posedge clk) begin
-    if (load_start || out_pop || load_cut) begin
-      samp_start <= load_start;
+    if ((state == StCheck) || out_pop || load_cut) begin
+      samp_start <= (state == StCheck);
       samp_cut   <= load_cut;
       samp_last  <= out_pop && (loaded == rec_q.length - 1'b1);
       samp_data  <= out_fifo[out_rd_ptr];
