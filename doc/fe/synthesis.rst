@@ -73,9 +73,9 @@ The figures below were measured by ``make synth-fe`` at the default effort.
      - +0.36
    * - sync
      - ``enm_fe_sync``
-     - 34,583
-     - 582,877
-     - +0.31
+     - 36,695
+     - 612,808
+     - +0.69
    * - resamp
      - ``enm_fe_resamp``
      - 16,772
@@ -121,10 +121,6 @@ have at least +0.47 ns in the netlist report, and the top level adds 22 cells.
      - Start
      - End
      - Logic between
-   * - +0.31
-     - ``u_sync/u_hist.index[1]``
-     - ``u_sync/u_hist.distance[31]``
-     - entry select and the pairing difference in halves
    * - +0.36
      - ``u_corr/u_mac.prod_iq_q[1]``
      - ``u_corr/u_mac.term_q_q[23]``
@@ -137,6 +133,10 @@ have at least +0.47 ns in the netlist report, and the top level adds 22 cells.
      - ``u_sync/u_queue.slots[0][180]``
      - ``u_resamp/win_next[31]``
      - record start less 4 into the window count
+   * - +0.69
+     - ``u_sync/u_calc.u_cordic.y_q[11]``
+     - ``u_sync/u_calc.u_cordic.x_q[19]``
+     - one 20-bit iteration of the CORDIC
    * - +0.72
      - ``u_out/u_rotator.iter_q[3]``
      - ``u_out/u_rotator.step_negated_q[27]``
@@ -320,10 +320,73 @@ difference, CORDIC iterations and count loads from the record, all between
 builds as the RTL changes elsewhere, so a later change may bring one of them
 below zero.
 
-Not done
---------
+Sync refinement
+---------------
 
-No layout of the front end has been made, so no figure here includes
-placement, clock tree or repair, and hold has not been timed. The netlist has
-not been proved equivalent to the RTL and has not been simulated. These steps
-exist for the HARQ block only.
+The refinement of the reference arrival moved into the entry step of the sync
+unit with a datapath of its own (see the Doppler front end sync unit
+document). Before it, ``make synth-fe`` at 3 jobs gave −0.174 ns in the
+netlist report on ``u_sync/u_calc.state`` to ``u_calc.start_high_q[23]`` and
+−0.012 ns on ``u_hist.index`` to ``u_hist.distance[31]``. The first build with
+the new datapath met, but with sync endpoints between +0.02 and +0.3 ns on the
+paths below. Each was changed and synthesis run again, keeping every output
+beat bit-exact and the cycle counts of the CORDIC, the divider and the
+multiplier.
+
+.. list-table:: Sync changes
+   :header-rows: 1
+
+   * - Path before
+     - Change
+   * - state-decoded base and addend ahead of the 24-bit start sum
+     - base :math:`T_1` and first addend loaded with the product
+       :math:`K \cdot a` and the carry cleared, so each step adds two
+       registers and the registered carry
+   * - entry select by the scan index ahead of the pairing difference, whose
+       halves synthesis joined into a 32-bit ripple
+     - entry count and the choice of the later time registered a state
+       ahead, difference registered as a low half with its borrow and two
+       upper halves, the borrow choosing in the compare cycle
+   * - 46-bit difference :math:`\delta` of the refined times
+     - 23-bit halves, the high one a cycle later with the registered borrow
+   * - state-decoded divisor ahead of the divider's 17-bit triple sum
+     - divisor registered in the state before each start
+   * - state-decoded multiplier operand ahead of a 48-bit negation
+     - operands registered as given, the magnitude formed chunk by chunk at
+       issue
+   * - 24-bit denominator :math:`q`, and one adder shared by synthesis
+       between the vertex steps behind a state-decoded select
+     - :math:`q` in halves over two cycles, and :math:`p`, :math:`q` and
+       their parts in registers that follow the magnitudes every cycle
+   * - decoded side gate ahead of the half-sample sums
+     - product registered with its side gate, then added
+   * - candidate select ahead of the 52-bit ratio compare
+     - metric of the next candidate registered a cycle ahead
+
+With these changes ``make synth-fe`` at 3 jobs gave +0.449 ns in the netlist
+report (a CORDIC iteration of the output unit) and +0.752 ns in the layout
+estimate for the front end, 88,117 cells and 15,099 registers. The worst sync
+endpoint is its CORDIC at +0.69 ns, and every other sync path has +1.07 ns or
+more, the start sum +1.15 ns and the pairing difference +2.0 ns. The worst
+slack of the other units moved by up to 0.8 ns between these runs without a
+change of their own. The CORDIC iteration (``enm_fe_cordic``), a 20-bit
+ripple in all three of its users, went as low as −0.26 ns in the output unit
+in one run, so it is the path most likely to fail after an unrelated change.
+
+The resampler loads the fields of its start beat (data, start, cut and last)
+in every check cycle, also in one that drops the record, because no beat is
+pending in that state and ``samp.valid`` stays low on a drop. Before this
+change the ring test, from the ring's newest count through the age compare
+and the drop decision, drove the load enable of 35 registers, and one run gave
+−0.32 ns in the netlist report on ``u_ring/newest_q[0]`` to
+``u_resamp/samp_data[5]``.
+
+Layout and netlist checks
+-------------------------
+
+No figure here includes placement, clock tree or repair, and synthesis times
+setup only. The units are laid out and timed at both corners as described in
+the Doppler front end layout document, and the netlist is proved equivalent to
+the RTL and simulated from x as described in the Doppler front end netlist
+document. ``make pnr-fe`` runs synthesis first with this timing check only
+reported, because the routed layouts are timed with extracted wires.

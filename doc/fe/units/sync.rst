@@ -15,7 +15,7 @@ record field.
 The unit works on one sample at a time. It takes a sample, updates the open
 cluster and its candidates, completes the cluster when its span has ended,
 ages the history and only then takes the next sample. A completion holds
-``metric.ready`` low for about 500 cycles, so the correlator and the ring
+``metric.ready`` low for at most 595 cycles, so the correlator and the ring
 wait behind it. One completion can happen at most every CLUSTER_SPAN samples
 (8 or more), and every sample has 3,840 cycles of budget, so the stall never
 reaches the input FIFO.
@@ -46,8 +46,13 @@ reaches the input FIFO.
    * - ``enm_fe_sync_track``
      - sample pipeline, arrivals, open cluster, candidate store
    * - ``enm_fe_sync_calc``
-     - tolerances and ageing span, reference choice, magnitudes, refinement
-       and record arithmetic, with the CORDIC, the divider and the multiplier
+     - sequencer of the arithmetic, tolerances and ageing span, reference
+       choice and record arithmetic, with the CORDIC, the divider and the
+       multiplier
+   * - ``enm_fe_sync_refine``
+     - refinement datapath: normalizing shift, half-sample values, the five
+       magnitudes, vertex and fraction correction, driven by the state of the
+       calculator
    * - ``enm_fe_sync_mul``
      - serial multiplier of 16 x 16-bit partial products, each from four
        8 x 8 quarters
@@ -90,9 +95,12 @@ Completion
 ----------
 
 The sequencer in ``enm_fe_sync`` runs the steps below for a completed
-cluster. The first sample after ENABLE is set runs the span step alone.
+cluster. The first sample after ENABLE is set runs the span step alone. The
+refinement belongs to the entry step, so every completed cluster with an
+arrival is refined once, and a record takes the two refined times from the
+history entries.
 
-.. list-table:: Completion steps, cycles seen over the tests of ``make test-fe-sync``
+.. list-table:: Completion steps
    :header-rows: 1
 
    * - Step
@@ -104,14 +112,14 @@ cluster. The first sample after ENABLE is set runs the span step alone.
      - 98
    * - entry
      - REF_RATIO times :math:`M_{max}`, scan of the candidates for the
-       reference arrival, three magnitudes by the CORDIC
-     - 69 to 77
+       reference arrival, refinement of its time
+     - 233 to 302
    * - pair
      - history scan from the oldest entry, then pairing or storage
      - 3 to 19
    * - record
-     - two refinements, step, :math:`a`, start and rot
-     - 234 to 296
+     - refined times, step, :math:`a`, start and rot
+     - 166
    * - push
      - queue or BUSY drop, sequence number
      - 1
@@ -119,17 +127,39 @@ cluster. The first sample after ENABLE is set runs the span step alone.
      - ageing of the history
      - 4
 
-A cluster with no arrival ends after the span step and is discarded. A
-cluster that pairs with nothing ends after the pair step. The longest sample,
-from its transfer on ``metric`` to the next ``metric.ready``, takes 500 cycles
-by the step counts above, and the longest one seen in the sync unit testbench
-(make target ``test-fe-sync``, which prints it) took 491 cycles. A sample
-without a completion takes 9 cycles. The step counts were taken by tracing
-the sequencer state in the same tests.
+A step that uses the calculator takes one cycle more than the calculator's
+latency from ``op_start`` to ``op_done``, which is 97 cycles for the span,
+232 to 301 for the entry and 165 for the record. The entry latency is made up
+of 12 cycles to the ratio product, 1 to 9 for the candidate scan (one cycle
+for each candidate tried, at most 8 first arrivals and the strongest), 2 for
+the normalizing shift, 58 for each rail of the half-sample values (five
+products of 11 cycles, then 3 to add the last one, take its carry and round),
+five CORDIC runs of 18 cycles, 5 for the centre, :math:`p` and :math:`q`, 62
+for the vertex division, 4 for the vertex and its correction, and the done
+register. An entry whose denominator :math:`q` is not positive skips the
+division and takes 1 cycle instead of 62. The record latency is 2 cycles for the two
+refined times, 1 for :math:`\delta`, 62 for each of the step and :math:`a`
+divisions, 11 for each of the products :math:`L \cdot \mathit{step}` and
+:math:`K \cdot a`, 2 for the start sum, 13 for the rotator product and the
+done register.
 
-The step counts are fixed except for three. The candidate scan takes one cycle
-per candidate tried, the history scan two cycles per entry, and a refinement
-whose denominator :math:`q` is not positive skips its division.
+A cluster with no arrival ends after the span step and is discarded. A
+cluster that pairs with nothing ends after the pair step. The sequencer is
+idle again at most 594 cycles after it takes a sample, and ``metric.ready`` is
+high again at most 595 cycles after it. The bound takes the longest calculator
+operations above, a pairing step of 19 cycles with 8 entries and no fit, and
+the ageing step of 4, and it is proved in the front end's formal proofs
+(section "Bounds"). The longest sample seen in the sync unit testbench (make
+target ``test-fe-sync``, which prints it) took 586 cycles. A sample without a
+completion takes 9 cycles.
+
+The completion of the second chirp's cluster lies on the path of the header.
+The test ``target_cycles`` of ``make test-fe`` measured 1,713 cycles from the
+input sample that completes that cluster to the first header beat on
+``m_bb``, against the limit of 8,000.
+
+The step counts vary only with the number of candidates tried, the number of
+history entries scanned (two cycles each) and the skipped division.
 
 Copied registers
 ----------------
@@ -145,8 +175,9 @@ History, pairing and ageing
 ---------------------------
 
 The history holds up to 8 entries, oldest first, in flops. An entry holds the
-reference time, the three magnitudes (20 bits each), :math:`M_{max}` and
-:math:`E_w` of the reference arrival, 170 bits in all. The span step leaves
+reference time (32 bits), the fraction :math:`f` (17 bits, signed),
+:math:`M_{max}` (36 bits) and :math:`E_w` (42 bits) of the reference arrival,
+127 bits in all. The span step leaves
 :math:`D_c - \tau_c` and :math:`D_c + \tau_c` of the 8 classes in registers
 of 14 bits, with a flag for :math:`D_c \neq 0`.
 
@@ -166,6 +197,44 @@ difference, read as signed, is larger than :math:`S`. At most one entry leaves
 per sample, and the eviction of a full history and the ageing of the same
 sample give their pulses in different cycles.
 
+Refinement
+----------
+
+The entry step refines the reference arrival in ``enm_fe_sync_refine``, a
+datapath that follows the state of the calculator. It loads :math:`C(t-1)`,
+:math:`C(t)` and :math:`C(t+1)` of each candidate tried by the scan, so it
+holds those of the reference arrival when the scan ends. The next cycle ORs
+the magnitudes of the six components, whose highest set bit is that of the
+largest one, and the cycle after shifts all six in place, left by :math:`s`,
+or arithmetically right by :math:`-s` when the largest magnitude is
+:math:`2^{16}` or more.
+
+:math:`H_{+}` and :math:`H_{-}` take ten products on the shared multiplier,
+five for each rail in the order :math:`h_1 C(t)`, :math:`h_0 C(t-1)`,
+:math:`h_2 C(t-1)`, :math:`h_2 C(t+1)`, :math:`h_0 C(t+1)`. The first is
+added to both sums, :math:`H_{+}` takes the second and fourth, and
+:math:`H_{-}` the third and fifth. Each sum has 36 bits, held as 18-bit halves
+with the carry between them registered, and starts a rail at the rounding
+half :math:`2^{14}`. A product is registered with the gate of its side in the
+cycle it is done, added in the next cycle and its carry taken in the one
+after, so both adders of a sum take registers only. The rounded and saturated
+values of a rail are registered once the carry of its last product is in.
+
+The CORDIC then gives the five magnitudes in the order :math:`C(t-1)`,
+:math:`H_{-}`, :math:`C(t)`, :math:`H_{+}`, :math:`C(t+1)`. Two compares
+registered in one cycle choose the centre, the three magnitudes around it are
+selected in the next, :math:`p` and :math:`2B_j - B_{j-1}` are formed in the
+third, :math:`|p|`, the sign of :math:`p` and the low half of :math:`q` with
+its borrow in the fourth, and the high half of :math:`q` in the fifth, which
+also registers :math:`q` as the divisor.
+The divider gives :math:`v`. When :math:`q` is not positive the division is
+skipped and :math:`v` is set in its start cycle, 0 at the centre and
+:math:`2^{14}` beside it. The vertex :math:`u`, the table row
+:math:`|u| \gg 9` with the sign of :math:`u`, the correction from
+``FractionCorrection`` and :math:`f` follow in a register each. The fraction
+stays in the refinement's register, which is the entry's field until the next
+entry step, and is copied into the history when the entry is stored.
+
 Record arithmetic
 -----------------
 
@@ -174,7 +243,9 @@ product through ``enm_fe_sync_mul``. The divider is a restoring divider in
 radix 4. Each step of two cycles subtracts one, two and three times the
 divisor from the trial value :math:`4r` plus two numerator bits, the low
 halves in the first cycle and the high halves in the second, and keeps the
-largest multiple that fits, so the 60 quotient bits take 60 cycles.
+largest multiple that fits, so the 60 quotient bits take 60 cycles. The
+divider adds the divisor to its double in its start cycle, so the calculator
+registers each divisor in the state before the start.
 
 The multiplier takes the magnitudes of its operands and multiplies 16-bit
 chunks of them, one pair a cycle. A pair passes four registered stages: the
@@ -188,14 +259,17 @@ signs differ the sum starts at :math:`-1` and is inverted at the end, since
 :math:`n` chunk pairs is done :math:`n + 8` cycles after its start. Only the
 low 60 bits of a product are kept, which covers every use.
 
-.. list-table:: Divisions and products of a record
+.. list-table:: Divisions and products of a completion
    :header-rows: 1
 
    * - Value
      - Operation
-   * - :math:`f_1`, :math:`f_2`
-     - :math:`|p| \cdot 2^{16} / q`, skipped when :math:`q \leq 0`, clamped
-       to :math:`2^{15}`
+   * - :math:`H_{-}`, :math:`H_{+}` (entry)
+     - 10 products of an 18-bit correlation rail and a 16-bit coefficient,
+       signed, 2 partial products each (:math:`h_1 C(t)` serves both)
+   * - vertex offset :math:`v` (entry)
+     - :math:`|p| \cdot 2^{15} / q`, skipped when :math:`q \leq 0`, clamped
+       to :math:`2^{14}`
    * - step
      - :math:`\delta \cdot 2^{14} / D`, low 32 bits
    * - :math:`a`
@@ -211,15 +285,25 @@ low 60 bits of a product are kept, which covers every use.
    * - :math:`D_c \cdot \mathrm{DOPPLER\_TOL}`
      - 1 partial product, for each class
 
-The magnitudes come from the shared ``enm_fe_cordic`` in vectoring mode with
-18-bit inputs, one run of 17 cycles each. Every other step adds or compares
-once per cycle, so no path holds more than one multiply or one wide add. The
-wide adds are split. The start position is summed in 24-bit halves with the
-carry registered, and the last carry is taken in the cycle that starts the
-product for rot. A refined time :math:`T = t \cdot 2^{16} + f` takes
-:math:`t - 1` for a negative :math:`f` from halves registered when the
-refinement starts. The pairing difference is formed in 16-bit halves, the
-upper one for both borrows.
+The five magnitudes of an entry come from the shared ``enm_fe_cordic`` in
+vectoring mode with 18-bit inputs, one run of 17 cycles each. The correction
+is a lookup in the design script's table ``FractionCorrection`` and one add or
+subtract, so it needs no multiplier. Every other step adds or compares once
+per cycle, so no path holds more than one multiply or one wide add. The wide
+adds are split. The start position is summed in 24-bit halves with the carry
+registered. Its base :math:`T_1` and first addend are loaded with the product
+:math:`K \cdot a`, so each of its three steps adds two registers and the
+registered carry, and the third, in the cycle that starts the product for
+rot, adds zero to take the last carry. A refined time :math:`T = t \cdot
+2^{16} + f` takes :math:`t - 1` for a negative :math:`f` from halves
+registered in the first cycle of the record step. :math:`\delta` is formed in
+23-bit halves, the low one with the refined times and the high one a cycle
+later with the registered borrow. The pairing difference starts from the
+entry's count and the choice of the later time, both registered in the state
+before, and is registered as a low half with its borrow and an upper half for
+either borrow, so the borrow picks the upper half in the compare cycle. A
+carry between halves inside one cycle is not used, because synthesis joins
+such halves into one ripple adder.
 
 Record queue
 ------------
@@ -271,9 +355,17 @@ The bound checker ``enm_fe_sync_chk`` asserts the metric stream rules
 queue depth limit, that every pairing gives exactly one of ``ev_sync`` and
 ``ev_busy``, that the queue depth follows its pushes, pops and cuts, that cuts
 happen only while ENABLE is clear and empty the queue, the sequence number
-step, the history count limit and time order, that every pairing and ageing
+step, that at most one record is pushed for each sample, that a push is a BUSY
+drop exactly when two records wait and none leaves, that the queue hands out
+its records in order, that the calculator answers each start once and within
+97, 301 and 165 cycles for the span, entry and record, that the sequencer is
+idle again within 594 cycles of a sample and ``metric.ready`` high within 595,
+the history count limit and time order, that every pairing and ageing
 difference is non-negative, and that the CORDIC and the divider finish
 exactly 17 and 61 cycles after their starts.
+The checker ``enm_fe_sync_hist_chk``, bound in the top-level tests, asserts
+that the pairing and ageing compares of the history give the answer of the
+true, unwrapped time difference.
 
 The testbench ``tb_sync`` drives metric streams and compares every record,
 every event pulse and the history count after every sample with the bit-exact
@@ -281,8 +373,15 @@ model. ``dv/fe/unit/sync/sync_vectors.py`` builds the streams and runs the
 model's sync stage on them. The directed tests cover a single pair, an echo
 inside the tolerance, ten arrivals 30 samples apart, a rising metric at the
 end of a window, a full history, ageing with a shrinking span, two fitting
-entries, BUSY drops, ENABLE cleared with records queued, the count wrap, and
-equal metrics with a clamped fraction. Twelve random tests mix pairs, lone
+entries, a full history whose oldest entry pairs, BUSY drops, ENABLE cleared
+with records queued and at six offsets inside a completion that pairs, a
+completing sample that opens the next cluster of a stronger echo, the count
+wrap, and equal metrics on a plateau, where one refinement has a denominator
+:math:`q` that is not positive and one reaches the clamp of :math:`v`. The plateau test also pairs the corners of the
+refinement: a vertex clamped to a quarter sample, :math:`q` below zero off the
+centre, both half-sample values clamped to 18 bits, equal half-sample
+magnitudes, and the largest normalizing shift (15). Twelve random tests mix
+pairs, lone
 clusters, register changes, stalls of the resampler, ENABLE clears and resets
 in the middle of a completion. The tests are listed in
 ``dv/fe/unit/sync/sync.list``.

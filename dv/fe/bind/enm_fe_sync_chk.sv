@@ -248,8 +248,8 @@ module enm_fe_sync_chk
 
   // the calculator answers each start once, within its latency
   localparam int unsigned CalcSpanCycles = 97;
-  localparam int unsigned CalcEntryMax = 76;
-  localparam int unsigned CalcRecordMax = 295;
+  localparam int unsigned CalcEntryMax = 301;
+  localparam int unsigned CalcRecordMax = 165;
   localparam logic [1:0] CalcSpan = 2'd0;
   localparam logic [1:0] CalcEntry = 2'd1;
 
@@ -285,8 +285,8 @@ module enm_fe_sync_chk
       calc_done);
 
   // the sequencer is idle again, and takes the next sample, within its bound of a sample
-  localparam int unsigned SeqIdleBound = 499;
-  localparam int unsigned ReadyBound = 500;
+  localparam int unsigned SeqIdleBound = 594;
+  localparam int unsigned ReadyBound = 595;
 
   logic take;
   assign take = metric_valid && metric_ready && enable;

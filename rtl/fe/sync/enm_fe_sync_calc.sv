@@ -33,10 +33,6 @@ module enm_fe_sync_calc
     output record_t record
 );
 
-  localparam int unsigned FracLimit = 1 << (FracW - 1);
-  localparam int unsigned DiffW = MagW + 2;
-  localparam int unsigned DenomW = MagW + 4;
-  localparam int unsigned SignedFracW = FracW + 1;
   localparam int unsigned RatioShift = 16;
   localparam int unsigned StepShift = 14;
   localparam int unsigned ScaleShift = 46;
@@ -46,38 +42,6 @@ module enm_fe_sync_calc
   localparam int unsigned StepOffW = StepW + 1;
   localparam int unsigned DeltaW = DividerNumW - StepShift;
   localparam logic [StepW-1:0] StepOne = 32'h4000_0000;
-
-  typedef enum logic [4:0] {
-    CalcIdle    = 5'd0,
-    SpanMul     = 5'd1,
-    SpanWait    = 5'd2,
-    SpanBound   = 5'd3,
-    SpanMax     = 5'd4,
-    RatioMul    = 5'd5,
-    RatioWait   = 5'd6,
-    RefScan     = 5'd7,
-    MagStart    = 5'd8,
-    MagWait     = 5'd9,
-    FracDiff    = 5'd10,
-    FracDenom   = 5'd11,
-    FracDiv     = 5'd12,
-    FracWait    = 5'd13,
-    FracSign    = 5'd14,
-    FracTime    = 5'd15,
-    DeltaSub    = 5'd16,
-    StepDiv     = 5'd17,
-    StepWait    = 5'd18,
-    ScaleDiv    = 5'd19,
-    ScaleWait   = 5'd20,
-    OffsetMul   = 5'd21,
-    OffsetWait  = 5'd22,
-    DopplerMul  = 5'd23,
-    DopplerWait = 5'd24,
-    StartSum    = 5'd25,
-    StartAdd    = 5'd26,
-    RotMul      = 5'd27,
-    RotWait     = 5'd28
-  } calc_state_e;
 
   calc_state_e state;
 
@@ -101,6 +65,7 @@ module enm_fe_sync_calc
   logic div_start;
   logic [DividerNumW-1:0] div_numer;
   logic [DividerDenW-1:0] div_denom;
+  logic [DividerDenW-1:0] div_denom_q;
   logic div_done;
   logic [DividerNumW-1:0] div_quotient;
 
@@ -113,26 +78,21 @@ module enm_fe_sync_calc
   logic [RatioW+MetricW-1:0] ratio_product;
   logic [CandCountW-1:0] scan_index;
   logic scan_strong;
-  cand_t scan_cand;
   logic scan_take;
-  logic [Neighbours-1:0][CorrW-1:0] ref_corr_i;
-  logic [Neighbours-1:0][CorrW-1:0] ref_corr_q;
-  logic [1:0] mag_index;
 
   // refinement
-  logic frac_second;
-  logic [Neighbours-1:0][MagW-1:0] frac_mag_in;
-  logic [TimeW-1:0] frac_count;
-  logic signed [DiffW-1:0] frac_p;
-  logic signed [DiffW-1:0] frac_half;
-  logic [DiffW-1:0] frac_sum;
-  logic signed [DenomW-1:0] frac_q;
-  logic [DiffW-1:0] frac_p_abs;
-  logic frac_p_neg;
-  logic [FracW-1:0] frac_mag;
-  logic signed [SignedFracW-1:0] frac;
+  logic [CorrW-1:0] half_corr;
+  logic [HalfCoefW-1:0] half_coef;
+  logic half_last;
+  logic half_rail_last;
+  logic mag_last;
+  logic vertex_divide;
+  logic [DividerNumW-1:0] vertex_numer;
+  logic [DividerDenW-1:0] vertex_denom;
+  logic [FractionW-1:0] fraction;
+
+  // refined times and their difference
   logic [PosW-1:0] time1;
-  logic [PosW-1:0] time2;
   logic [DeltaW-1:0] delta;
 
   // scale, start and rotator
@@ -159,7 +119,7 @@ module enm_fe_sync_calc
             unique case (op)
               OpSpan:  state <= SpanMul;
               OpEntry: state <= RatioMul;
-              default: state <= FracDiff;
+              default: state <= TimeLess;
             endcase
           end
         end
@@ -179,31 +139,43 @@ module enm_fe_sync_calc
         end
         RefScan: begin
           if (scan_take) begin
-            state <= MagStart;
+            state <= NormMeasure;
           end
         end
+        NormMeasure: state <= NormShift;
+        NormShift: state <= HalfMul;
+        HalfMul: state <= HalfWait;
+        HalfWait: begin
+          if (mul_done) begin
+            state <= half_last ? HalfAdd : HalfMul;
+          end
+        end
+        HalfAdd: state <= HalfCarry;
+        HalfCarry: state <= HalfTake;
+        HalfTake: state <= half_rail_last ? MagStart : HalfMul;
         MagStart: state <= MagWait;
         MagWait: begin
           if (cordic_done) begin
-            state <= (mag_index == 2'd2) ? CalcIdle : MagStart;
+            state <= mag_last ? VertexCentre : MagStart;
           end
         end
-        FracDiff: state <= FracDenom;
-        FracDenom: state <= FracDiv;
-        FracDiv: begin
-          if (frac_q[DenomW-1] || (frac_q == '0)) begin
-            state <= FracTime;
-          end else begin
-            state <= FracWait;
-          end
-        end
-        FracWait: begin
+        VertexCentre: state <= VertexSelect;
+        VertexSelect: state <= VertexDiff;
+        VertexDiff: state <= VertexDenom;
+        VertexDenom: state <= VertexCurve;
+        VertexCurve: state <= VertexDiv;
+        VertexDiv: state <= vertex_divide ? VertexWait : VertexOffset;
+        VertexWait: begin
           if (div_done) begin
-            state <= FracSign;
+            state <= VertexOffset;
           end
         end
-        FracSign: state <= FracTime;
-        FracTime: state <= frac_second ? DeltaSub : FracDiff;
+        VertexOffset: state <= FracAbs;
+        FracAbs: state <= FracTable;
+        FracTable: state <= FracSum;
+        FracSum: state <= CalcIdle;
+        TimeLess: state <= TimeJoin;
+        TimeJoin: state <= DeltaSub;
         DeltaSub: state <= StepDiv;
         StepDiv: state <= StepWait;
         StepWait: begin
@@ -247,8 +219,7 @@ module enm_fe_sync_calc
       op_done <= 1'b0;
     end else begin
       op_done <= ((state == SpanMax) && (class_index == ClassW'(NumClasses - 1))) ||
-          ((state == MagWait) && cordic_done && (mag_index == 2'd2)) ||
-          ((state == RotWait) && mul_done);
+          (state == FracSum) || ((state == RotWait) && mul_done);
     end
   end
 
@@ -272,6 +243,14 @@ module enm_fe_sync_calc
         mul_a = MulAW'(cands[StrongSlot].metric);
         mul_a_chunks = 2'd3;
         mul_b = MulBW'(ref_ratio);
+      end
+      HalfMul: begin
+        mul_start = 1'b1;
+        mul_a = MulAW'(signed'(half_corr));
+        mul_a_signed = 1'b1;
+        mul_a_chunks = 2'd2;
+        mul_b = MulBW'(signed'(half_coef));
+        mul_b_signed = 1'b1;
       end
       OffsetMul: begin
         mul_start = 1'b1;
@@ -347,10 +326,24 @@ module enm_fe_sync_calc
     end
   end
 
-  // reference arrival: the earliest candidate with M * 2^16 >= ratio * M_max
+  // Reference arrival: the earliest candidate with M * 2^16 >= ratio * M_max. The metric of
+  // the candidate tried next is registered a cycle ahead, so the compare starts from a register.
+  logic [CandCountW-1:0] scan_next;
+  logic [MetricW-1:0] scan_metric;
+
+  function automatic cand_t candidate(input cand_t [NumCands-1:0] store,
+                                      input logic [CandCountW-1:0] count,
+                                      input logic [CandCountW-1:0] index);
+    return (index == count) ? store[StrongSlot] : store[index[CandIndexW-2:0]];
+  endfunction
+
   assign scan_strong = scan_index == cand_count;
-  assign scan_cand   = scan_strong ? cands[StrongSlot] : cands[scan_index[CandIndexW-2:0]];
-  assign scan_take   = scan_strong || ({scan_cand.metric, RatioShift'(0)} >= ratio_product);
+  assign scan_take   = scan_strong || ({scan_metric, RatioShift'(0)} >= ratio_product);
+  assign scan_next   = (state == RefScan) ? scan_index + 1'b1 : '0;
+
+  always_ff @(posedge clk) begin
+    scan_metric <= candidate(cands, cand_count, scan_next).metric;
+  end
 
   always_ff @(posedge clk) begin
     if ((state == RatioWait) && mul_done) begin
@@ -366,51 +359,53 @@ module enm_fe_sync_calc
     end
   end
 
+  // the entry: count, M_max and E_w at the take, the fraction from the refinement
+  logic [  TimeW-1:0] entry_count;
+  logic [MetricW-1:0] entry_metric;
+  logic [EnergyW-1:0] entry_energy;
+
   always_ff @(posedge clk) begin
     if ((state == RefScan) && scan_take) begin
-      ref_corr_i <= scan_cand.corr_i;
-      ref_corr_q <= scan_cand.corr_q;
+      entry_count  <= candidate(cands, cand_count, scan_index).count;
+      entry_energy <= candidate(cands, cand_count, scan_index).energy;
+      entry_metric <= cands[StrongSlot].metric;
     end
   end
 
-  // magnitudes at t - 1, t, t + 1
-  always_ff @(posedge clk) begin
-    if (state == RefScan) begin
-      mag_index <= '0;
-    end else if ((state == MagWait) && cordic_done) begin
-      mag_index <= mag_index + 1'b1;
-    end
-  end
-
-  assign cordic_start = state == MagStart;
   always_comb begin
-    unique case (mag_index)
-      2'd0: begin
-        cordic_x = ref_corr_i[0];
-        cordic_y = ref_corr_q[0];
-      end
-      2'd1: begin
-        cordic_x = ref_corr_i[1];
-        cordic_y = ref_corr_q[1];
-      end
-      default: begin
-        cordic_x = ref_corr_i[2];
-        cordic_y = ref_corr_q[2];
-      end
-    endcase
+    new_entry.count = entry_count;
+    new_entry.fraction = fraction;
+    new_entry.metric = entry_metric;
+    new_entry.energy = entry_energy;
   end
 
-  always_ff @(posedge clk) begin
-    if ((state == RefScan) && scan_take) begin
-      new_entry.count  <= scan_cand.count;
-      new_entry.energy <= scan_cand.energy;
-      new_entry.metric <= cands[StrongSlot].metric;
-    end else if ((state == MagWait) && cordic_done) begin
-      new_entry.mag[mag_index] <= cordic_mag;
-    end
-  end
+  enm_fe_sync_refine u_refine (
+      .clk(clk),
+      .state(state),
+      .cand_corr_i(candidate(cands, cand_count, scan_index).corr_i),
+      .cand_corr_q(candidate(cands, cand_count, scan_index).corr_q),
+      .half_corr(half_corr),
+      .half_coef(half_coef),
+      .mul_done(mul_done),
+      .half_product(mul_product[HalfSumW-1:0]),
+      .half_last(half_last),
+      .half_rail_last(half_rail_last),
+      .mag_x(cordic_x),
+      .mag_y(cordic_y),
+      .cordic_done(cordic_done),
+      .cordic_mag(cordic_mag),
+      .mag_last(mag_last),
+      .vertex_divide(vertex_divide),
+      .vertex_numer(vertex_numer),
+      .vertex_denom(vertex_denom),
+      .div_done(div_done),
+      .div_quotient(div_quotient),
+      .fraction(fraction)
+  );
 
   // the sequencer knows when each unit is running, and y ends near zero
+  assign cordic_start = state == MagStart;
+
   /* verilator lint_off PINCONNECTEMPTY */
   enm_fe_cordic #(
       .DataW(CorrW),
@@ -429,109 +424,82 @@ module enm_fe_sync_calc
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // refinement of the first, then the second cluster
-  assign frac_mag_in = frac_second ? new_entry.mag : pair_entry.mag;
-  assign frac_count  = frac_second ? new_entry.count : pair_entry.count;
+  // T = count * 2^16 + f, which is the count less one ahead of the low bits of a negative f.
+  // The counts and their halves less one are registered a cycle ahead. The difference of the
+  // two times is formed in halves, the low one with the times and the high one a cycle later
+  // with the registered borrow.
+  localparam int unsigned CountHalfW = TimeW / 2;
+  localparam int unsigned DeltaHalfW = DeltaW / 2;
+
+  entry_t [1:0] time_entry;
+  logic [1:0][TimeW-1:0] time_count_q;
+  logic [1:0][CountHalfW:0] time_low_less_q;
+  logic [1:0][CountHalfW-1:0] time_high_less_q;
+  logic [1:0] time_negative_q;
+  logic [1:0][FracW-1:0] time_frac_q;
+  logic [1:0][PosW-1:0] joined;
+  logic [DeltaW-DeltaHalfW-1:0] time2_high_q;
+  logic [DeltaHalfW:0] delta_low_q;
+
+  assign time_entry = {new_entry, pair_entry};
+
+  for (genvar k = 0; k < 2; k++) begin : g_time
+    logic [TimeW-1:0] count_less;
+
+    always_ff @(posedge clk) begin
+      if (state == TimeLess) begin
+        time_count_q[k] <= time_entry[k].count;
+        time_low_less_q[k] <= {1'b0, time_entry[k].count[CountHalfW-1:0]} - 1'b1;
+        time_high_less_q[k] <= time_entry[k].count[TimeW-1:CountHalfW] - 1'b1;
+        time_negative_q[k] <= time_entry[k].fraction[FractionW-1];
+        time_frac_q[k] <= time_entry[k].fraction[FracW-1:0];
+      end
+    end
+
+    assign count_less = {
+      time_low_less_q[k][CountHalfW] ? time_high_less_q[k] : time_count_q[k][TimeW-1:CountHalfW],
+      time_low_less_q[k][CountHalfW-1:0]
+    };
+
+    assign joined[k] = {time_negative_q[k] ? count_less : time_count_q[k], time_frac_q[k]};
+  end
 
   always_ff @(posedge clk) begin
-    if ((state == CalcIdle) && op_start) begin
-      frac_second <= 1'b0;
-    end else if (state == FracTime) begin
-      frac_second <= 1'b1;
+    if (state == TimeJoin) begin
+      time1 <= joined[0];
+      time2_high_q <= joined[1][DeltaW-1:DeltaHalfW];
+      delta_low_q <= {1'b0, joined[1][DeltaHalfW-1:0]} - {1'b0, joined[0][DeltaHalfW-1:0]};
     end
   end
 
-  assign frac_sum = frac_half - DiffW'(frac_mag_in[2]);
-
+  // Divisions. The divisor is registered in the state before each start, because the divider
+  // adds it to its double in the start cycle.
   always_ff @(posedge clk) begin
     unique case (state)
-      FracDiff: begin
-        frac_p <= DiffW'(frac_mag_in[2]) - DiffW'(frac_mag_in[0]);
-        frac_half <= (DiffW'(frac_mag_in[1]) <<< 1) - DiffW'(frac_mag_in[0]);
-      end
-      FracDenom: begin
-        frac_q <= {frac_sum[DiffW-1], frac_sum, 1'b0};
-        frac_p_abs <= frac_p[DiffW-1] ? -frac_p : frac_p;
-        frac_p_neg <= frac_p[DiffW-1];
-      end
+      VertexCurve: div_denom_q <= vertex_denom;
+      DeltaSub: div_denom_q <= DividerDenW'(pair_format.spacing);
+      StepWait: div_denom_q <= delta[DividerDenW-1:0];
       default: ;
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (state == FracDiv) begin
-      frac_mag <= '0;
-    end else if ((state == FracWait) && div_done) begin
-      if (div_quotient >= DividerNumW'(FracLimit)) begin
-        frac_mag <= FracW'(FracLimit);
-      end else begin
-        frac_mag <= div_quotient[FracW-1:0];
-      end
-    end
-  end
+  assign div_denom = div_denom_q;
 
-  always_ff @(posedge clk) begin
-    if (state == FracDiv) begin
-      frac <= '0;
-    end else if (state == FracSign) begin
-      frac <= frac_p_neg ? -$signed({1'b0, frac_mag}) : $signed({1'b0, frac_mag});
-    end
-  end
-
-  // T = count * 2^16 + f, which is the count less one ahead of the low bits of a negative f.
-  // The count and its halves less one are registered when the refinement starts.
-  localparam int unsigned CountHalfW = TimeW / 2;
-
-  logic [TimeW-1:0] time_count_q;
-  logic [CountHalfW:0] time_low_less_q;
-  logic [CountHalfW-1:0] time_high_less_q;
-  logic [TimeW-1:0] time_count_less;
-  logic [PosW-1:0] frac_time;
-
-  always_ff @(posedge clk) begin
-    if (state == FracDiff) begin
-      time_count_q     <= frac_count;
-      time_low_less_q  <= {1'b0, frac_count[CountHalfW-1:0]} - 1'b1;
-      time_high_less_q <= frac_count[TimeW-1:CountHalfW] - 1'b1;
-    end
-  end
-
-  assign time_count_less = {
-    time_low_less_q[CountHalfW] ? time_high_less_q : time_count_q[TimeW-1:CountHalfW],
-    time_low_less_q[CountHalfW-1:0]
-  };
-  assign frac_time = {frac[SignedFracW-1] ? time_count_less : time_count_q, frac[FracW-1:0]};
-
-  always_ff @(posedge clk) begin
-    if (state == FracTime) begin
-      if (frac_second) begin
-        time2 <= frac_time;
-      end else begin
-        time1 <= frac_time;
-      end
-    end
-  end
-
-  // divisions
   always_comb begin
     div_start = 1'b0;
     div_numer = '0;
-    div_denom = '0;
     unique case (state)
-      FracDiv: begin
-        div_start = !frac_q[DenomW-1] && (frac_q != '0);
-        div_numer = DividerNumW'(frac_p_abs) << FracW;
-        div_denom = DividerDenW'(frac_q);
+      VertexDiv: begin
+        div_start = vertex_divide;
+        div_numer = vertex_numer;
       end
       StepDiv: begin
         div_start = 1'b1;
         div_numer = {delta, StepShift'(0)};
-        div_denom = DividerDenW'(pair_format.spacing);
       end
       ScaleDiv: begin
         div_start = 1'b1;
         div_numer = DividerNumW'({pair_format.spacing, ScaleShift'(0)});
-        div_denom = delta[DividerDenW-1:0];
       end
       default: ;
     endcase
@@ -552,7 +520,9 @@ module enm_fe_sync_calc
 
   always_ff @(posedge clk) begin
     if (state == DeltaSub) begin
-      delta <= DeltaW'(time2 - time1);
+      delta[DeltaW-1:DeltaHalfW] <= time2_high_q - time1[DeltaW-1:DeltaHalfW] -
+          DeltaHalfW'(delta_low_q[DeltaHalfW]);
+      delta[DeltaHalfW-1:0] <= delta_low_q[DeltaHalfW-1:0];
     end
   end
 
@@ -588,31 +558,35 @@ module enm_fe_sync_calc
   end
 
   // The sum is kept in halves with the carry between them registered, so each step adds
-  // 24 bits. The last carry is taken in RotMul, long before the record leaves.
+  // 24 bits. The base and the first addend are loaded with the product for K * a, and each
+  // step adds two registers and the registered carry. RotMul adds zero to take the last carry,
+  // long before the record leaves.
   localparam int unsigned StartHalfW = PosW / 2;
 
-  logic [PosW-1:0] start_addend;
-  logic [PosW-1:0] start_base;
+  logic [PosW-1:0] start_addend_q;
   logic [StartHalfW:0] start_low_sum;
   logic [StartHalfW-1:0] start_low_q;
   logic [StartHalfW-1:0] start_high_q;
   logic start_carry_q;
 
-  assign start_addend = (state == StartSum) ? PosW'(offset_term) : PosW'(signed'(doppler_term));
-  assign start_base = (state == StartSum) ? time1 : {start_high_q, start_low_q};
-  assign start_low_sum = {1'b0, start_base[StartHalfW-1:0]} + {1'b0, start_addend[StartHalfW-1:0]};
+  assign start_low_sum = {1'b0, start_low_q} + {1'b0, start_addend_q[StartHalfW-1:0]};
 
   always_ff @(posedge clk) begin
     unique case (state)
-      StartSum, StartAdd: begin
-        start_low_q <= start_low_sum[StartHalfW-1:0];
-        start_high_q  <= start_base[PosW-1:StartHalfW] + start_addend[PosW-1:StartHalfW] +
-            StartHalfW'((state == StartAdd) && start_carry_q);
-        start_carry_q <= start_low_sum[StartHalfW];
+      DopplerWait: begin
+        if (mul_done) begin
+          start_low_q <= time1[StartHalfW-1:0];
+          start_high_q <= time1[PosW-1:StartHalfW];
+          start_addend_q <= PosW'(offset_term);
+          start_carry_q <= 1'b0;
+        end
       end
-      RotMul: begin
-        start_high_q  <= start_high_q + StartHalfW'(start_carry_q);
-        start_carry_q <= 1'b0;
+      StartSum, StartAdd, RotMul: begin
+        start_low_q <= start_low_sum[StartHalfW-1:0];
+        start_high_q <= start_high_q + start_addend_q[PosW-1:StartHalfW] +
+            StartHalfW'(start_carry_q);
+        start_carry_q <= start_low_sum[StartHalfW];
+        start_addend_q <= (state == StartSum) ? PosW'(signed'(doppler_term)) : '0;
       end
       default: ;
     endcase

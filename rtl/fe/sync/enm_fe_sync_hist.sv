@@ -119,27 +119,43 @@ module enm_fe_sync_hist
     end
   end
 
-  // The difference is formed in halves, the upper one for both borrows and chosen by the
-  // lower, so that the entry select is followed by a half-width subtraction.
+  // The entry's count and the choice of the later time are registered in the state before the
+  // difference, so the subtraction starts from registers. The difference is registered in
+  // halves, the upper one for both borrows, and the lower one's borrow picks the upper half in
+  // the compare cycle. A carry between the halves in one cycle would be joined into a 32-bit
+  // ripple by synthesis.
   localparam int unsigned HalfW = TimeW / 2;
 
   logic [TimeW-1:0] minuend;
   logic [TimeW-1:0] subtrahend;
-  logic [  HalfW:0] diff_low;
+  logic age_select;
+  logic [HalfW:0] diff_low;
   logic [HalfW-1:0] diff_high;
   logic [HalfW-1:0] diff_high_borrow;
 
-  assign minuend = (state == HistAgeDiff) ? age_base : new_entry.count;
-  assign subtrahend = (state == HistAgeDiff) ? entries[0].count : entries[index].count;
-  assign diff_low = {1'b0, minuend[HalfW-1:0]} - {1'b0, subtrahend[HalfW-1:0]};
-  assign diff_high = minuend[TimeW-1:HalfW] - subtrahend[TimeW-1:HalfW];
-  assign diff_high_borrow = minuend[TimeW-1:HalfW] - subtrahend[TimeW-1:HalfW] - 1'b1;
+  always_ff @(posedge clk) begin
+    if (state == HistIdle) begin
+      subtrahend <= entries[0].count;
+    end else if (state == HistFit) begin
+      subtrahend <= entries[index+1'b1].count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    age_select <= (state == HistIdle) && !pair_start;
+  end
+
+  assign minuend = age_select ? age_base : new_entry.count;
 
   always_ff @(posedge clk) begin
     if ((state == HistDistance) || (state == HistAgeDiff)) begin
-      distance <= {diff_low[HalfW] ? diff_high_borrow : diff_high, diff_low[HalfW-1:0]};
+      diff_low <= {1'b0, minuend[HalfW-1:0]} - {1'b0, subtrahend[HalfW-1:0]};
+      diff_high <= minuend[TimeW-1:HalfW] - subtrahend[TimeW-1:HalfW];
+      diff_high_borrow <= minuend[TimeW-1:HalfW] - subtrahend[TimeW-1:HalfW] - 1'b1;
     end
   end
+
+  assign distance = {diff_low[HalfW] ? diff_high_borrow : diff_high, diff_low[HalfW-1:0]};
 
   always_ff @(posedge clk) begin
     if ((state == HistFit) && (|fits)) begin

@@ -16,11 +16,13 @@ module enm_fe_sync_mul
 
   localparam int unsigned PartialW = 2 * ChunkW;
 
-  // magnitudes of the operands and the sign of the product
+  // operands as given, their signs and the sign of the product
   logic a_negative;
   logic b_negative;
   logic [MulAW-1:0] a_q;
   logic [MulBW-1:0] b_q;
+  logic a_negative_q;
+  logic b_negative_q;
   logic negate_q;
   logic [1:0] a_last_q;
   logic b_last_q;
@@ -30,6 +32,10 @@ module enm_fe_sync_mul
   logic [1:0] a_index;
   logic b_index;
   logic issue_last;
+  logic [ChunkW-1:0] a_raw;
+  logic [ChunkW-1:0] b_raw;
+  logic a_carry;
+  logic b_carry;
   logic [ChunkW-1:0] a_chunk;
   logic [ChunkW-1:0] b_chunk;
 
@@ -78,8 +84,15 @@ module enm_fe_sync_mul
 
   always_ff @(posedge clk) begin
     if (start) begin
-      a_q      <= a_negative ? -a : a;
-      b_q      <= b_negative ? -b : b;
+      a_negative_q <= a_negative;
+      b_negative_q <= b_negative;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      a_q      <= a;
+      b_q      <= b;
       negate_q <= a_negative != b_negative;
       a_last_q <= a_chunks - 1'b1;
       b_last_q <= b_wide;
@@ -95,15 +108,30 @@ module enm_fe_sync_mul
     end
   end
 
+  // A chunk of the magnitude of a negative operand is its inverted chunk plus the carry of
+  // -x = ~x + 1, which reaches it when every lower chunk is zero. The magnitude is formed chunk
+  // by chunk as it is issued, so the start cycle only registers the operands.
   always_comb begin
     unique case (a_index)
-      2'd0: a_chunk = a_q[ChunkW-1:0];
-      2'd1: a_chunk = a_q[2*ChunkW-1:ChunkW];
-      default: a_chunk = a_q[3*ChunkW-1:2*ChunkW];
+      2'd0: begin
+        a_raw   = a_q[ChunkW-1:0];
+        a_carry = 1'b1;
+      end
+      2'd1: begin
+        a_raw   = a_q[2*ChunkW-1:ChunkW];
+        a_carry = a_q[ChunkW-1:0] == '0;
+      end
+      default: begin
+        a_raw   = a_q[3*ChunkW-1:2*ChunkW];
+        a_carry = a_q[2*ChunkW-1:0] == '0;
+      end
     endcase
   end
 
-  assign b_chunk = b_index ? b_q[2*ChunkW-1:ChunkW] : b_q[ChunkW-1:0];
+  assign b_raw   = b_index ? b_q[2*ChunkW-1:ChunkW] : b_q[ChunkW-1:0];
+  assign b_carry = !b_index || (b_q[ChunkW-1:0] == '0);
+  assign a_chunk = a_negative_q ? ~a_raw + ChunkW'(a_carry) : a_raw;
+  assign b_chunk = b_negative_q ? ~b_raw + ChunkW'(b_carry) : b_raw;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
