@@ -383,8 +383,8 @@ outcome into ``expected.txt``.
        reference scan skips a candidate and the candidate store fills
      - FR-3
    * - saturated_pair
-     - Two saturated plateaus pair, so the fraction of each arrival time is
-       clamped at one half
+     - Two saturated plateaus pair, so every magnitude of the half-sample grid
+       is equal and the fraction of each arrival time is 0
      - FR-4
 
 In every test with bursts IRQ_ENABLE is 0x1F, so that the final read of
@@ -513,6 +513,47 @@ are reached by the tests named.
 Line and branch coverage of the front end and the cover points of its
 checkers are measured in Verilator by ``make coverage-fe``, described in the
 Front end coverage document.
+
+Sync unit testbench
+-------------------
+
+The sync unit testbench (``make test-fe-sync``) drives metric streams into
+``enm_fe_sync`` with its checker bound and compares every record, every event
+pulse and the history count after every sample with the sync stage of the
+bit-exact model. Its directed and random tests are described in the Sync unit
+document, section "Verification". The tests below cover rows of the design
+review.
+
+.. list-table:: Sync unit tests for the design review
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Review rows
+   * - sync_disable_completion
+     - ENABLE is cleared 20, 150, 300, 410, 500 and 570 cycles after the
+       sample that completes a pairing cluster, which places it in the span,
+       entry, pair and record steps of a completion of about 590 cycles (nine
+       candidates tried, partner the newest of eight entries). With none, one
+       or two records queued, the queued records are cut and no record, BUSY
+       or UNPAIRED follows, the history and queue are empty 1,000 cycles after
+       the sample, and the pair after ENABLE is set again carries the
+       sequence number that excludes the abandoned pairings.
+     - FR-9
+   * - sync_reopen
+     - The sample after a cluster's end is above the threshold and completes
+       the cluster, once with a metric equal to that of the end sample (itself
+       an arrival) and once lower, and opens a cluster of a reverberation
+       stronger than the completed one. The completed cluster pairs as second
+       and as first chirp, and its reference and strongest metric are those
+       of its own arrivals.
+     - FR-11
+   * - sync_history_full
+     - After the first part (ten clusters unpaired, then a pair with the
+       oldest of seven entries), nine unpaired clusters fill the history and
+       the next cluster pairs with the oldest of the eight entries, so the
+       record is made and the new cluster is not stored.
+     - FR-14
 
 Not covered
 -----------

@@ -48,6 +48,10 @@ class Stream:
         self.pending = None
         self.totals = {"record": 0, "busy": 0, "unpaired": 0, "cut": 0}
         self.level = 5000**2
+        self.held = []
+        self.reopens = []
+        self.pairings = []
+        self.halted_pairings = []
 
     # model hooks
 
@@ -61,6 +65,9 @@ class Stream:
             self.pending[event.kind] += 1
         if event.kind == "record":
             self.pending_records.append(event.payload)
+        if event.kind in ("record", "busy"):
+            record = event.payload
+            self.pairings.append((len(self.held), self.held.index(record.first_time), record))
 
     # register writes, taken while the unit is idle
 
@@ -105,6 +112,39 @@ class Stream:
         self.enabled = False
         self.lines.append("reset")
 
+    def halt_in_completion(self, delay, corr):
+        """Feeds corr up to the sample that completes a cluster that pairs, and clears ENABLE
+        delay cycles after that sample is taken, so the pairing is abandoned."""
+        for ci, cq, metric, energy, above in self.convert(corr):
+            if not self.completes(metric):
+                self.feed(ci, cq, metric, energy, above)
+                continue
+            held = list(self.sync.history)
+            cluster = self.sync.cluster
+            sequence = self.sync.sequence
+            self.sync.listener = None
+            events = self.sync.feed(self.count, ci, cq, metric, energy, above)
+            self.sync.listener = self.listen
+            pairs = [e.payload for e in events if e.kind in ("record", "busy")]
+            assert len(pairs) == 1, f"{self.name}: sample {self.count:x} does not pair"
+            self.halted_pairings.append((len(held), pairs[0].first_time == held[-1].time,
+                                         len(cluster.first), cluster.strongest in cluster.first))
+            self.sync.sequence = sequence
+            self.lines.append(f"halt {delay:x}")
+            self.lines.append(f"smp {self.count:x} {ci & 0x3FFFF:x} {cq & 0x3FFFF:x} {metric:x} "
+                              f"{energy:x} {int(above)} 0 0 0 0")
+            cut = len(self.queued)
+            for line in self.queued:
+                self.lines.remove(line)
+            self.queued = []
+            self.totals["cut"] += cut
+            self.sync.stop()
+            self.enabled = False
+            self.lines.append(f"halted {cut:x}")
+            self.count = (self.count + 1) & MASK32
+            return
+        raise AssertionError(f"{self.name}: no completion to halt in")
+
     def sink(self, open_):
         self.sink_open = open_
         self.lines.append(f"sink {int(open_)}")
@@ -116,21 +156,37 @@ class Stream:
 
     # samples
 
-    def samples(self, corr):
-        """Feeds complex correlation values, one per processed sample."""
+    def convert(self, corr):
+        """Correlator results of complex correlation values, one per processed sample."""
         corr = np.asarray(corr)
         ci = np.clip(np.round(corr.real), -(1 << 17), (1 << 17) - 1).astype(np.int64)
         cq = np.clip(np.round(corr.imag), -(1 << 17), (1 << 17) - 1).astype(np.int64)
         for i, q in zip(ci.tolist(), cq.tolist()):
             metric = i * i + q * q
             energy = int(self.rng.integers(1 << 30, 1 << 34))
-            above = metric >= self.level
-            self.feed(i, q, metric, energy, above)
+            yield i, q, metric, energy, metric >= self.level
+
+    def samples(self, corr):
+        for values in self.convert(corr):
+            self.feed(*values)
+
+    def completes(self, metric):
+        """True when a sample of this metric completes the open cluster."""
+        cluster = self.sync.cluster
+        last = self.sync.prev
+        return (cluster is not None and self.count == (cluster.end + 1) & MASK32
+                and not (last is not None and metric > last.metric))
 
     def feed(self, ci, cq, metric, energy, above):
         self.pending = {"unpaired": 0, "record": 0, "busy": 0}
         self.pending_records = []
+        self.held = [entry.time for entry in self.sync.history]
+        last = self.sync.prev
+        closes = self.completes(metric)
         self.sync.feed(self.count, ci, cq, metric, energy, above)
+        opened = self.sync.cluster
+        if closes and opened is not None and opened.start == self.count:
+            self.reopens.append((self.count, metric == last.metric))
         hist = len(self.sync.history)
         p = self.pending
         self.lines.append(
@@ -250,6 +306,15 @@ def case_history_full(folder):
     peaks.append(peaks[3] + 6144)
     length = peaks[-1] + 60
     s.samples(burst(length, [(p + 0.2, 50000, 0.5 * i) for i, p in enumerate(peaks)], rng=s.rng))
+
+    # nine more, then one that pairs with the oldest of a full history, which must leave only
+    # after the scan; class 1 stretches the ageing span over the whole run
+    s.format(1, 6400, 64, 100)
+    peaks = [40 + 100 * p for p in range(9)]
+    peaks.append(peaks[1] + 6144)
+    length = peaks[-1] + 60
+    s.samples(burst(length, [(p + 0.3, 50000, 0.7 * i) for i, p in enumerate(peaks)], rng=s.rng))
+    assert s.pairings[-1][:2] == (8, 0), s.pairings
     return s.write(folder)
 
 
@@ -315,6 +380,94 @@ def case_disable_queued(folder):
     return s.write(folder)
 
 
+def case_disable_completion(folder):
+    # each pairing is the longest: nine candidates tried, partner the newest of eight entries
+    s = Stream("sync_disable_completion", count=20000, seed=22)
+    s.config(span=24, ratio=60000)
+    s.format(0, 1000, 40, 200)
+    s.format(1, 2000, 40, 200)
+    low = 3000 + 0j
+    cluster = []
+    for weak in range(8):
+        cluster += [20000 + 1000j * weak, low]
+    cluster += [15000 + 3000j, 60000 + 8000j, 25000 + 4000j, low]
+
+    def lone():
+        s.samples(cluster)
+        s.quiet(60 - len(cluster))
+
+    def pair():
+        s.samples(cluster)
+        s.quiet(1000 - len(cluster))
+        s.samples(cluster)
+        s.quiet(60 - len(cluster))
+
+    # ENABLE falls inside the span (20), entry (150, 300), pair (410) and record (500, 570)
+    # steps of a completion of about 590 cycles, with none, one or two records queued
+    for number, delay in enumerate((20, 150, 300, 410, 500, 570)):
+        queued = number % 3
+        s.enable()
+        s.sink(queued == 0)
+        for _ in range(queued):
+            pair()
+        for _ in range(7):
+            lone()
+        s.samples(cluster)
+        s.quiet(1000 - len(cluster))
+        s.halt_in_completion(delay, np.concatenate([cluster, s.noise(40)]))
+        s.sink(True)
+    for held, newest, first, strongest_first in s.halted_pairings:
+        assert held == 8 and newest and first == 8 and not strongest_first
+
+    s.enable()
+    pair()
+    s.quiet(20)
+    assert s.totals["record"] == 7 and s.totals["cut"] == 6, s.totals
+    return s.write(folder)
+
+
+def case_reopen(folder):
+    # the sample after a cluster's end is above the threshold and completes it, then opens the
+    # next cluster of a reverberation that is stronger than the completed one
+    s = Stream("sync_reopen", count=70000, seed=23)
+    s.config(span=16, ratio=26214)
+    s.format(0, 600, 20, 100)
+    s.enable()
+    tail = [7500, 7000, 6500, 6200, 6000, 5800, 5600, 5500]
+    echo = [15000, 50000, 90000 + 10000j, 50000, 25000, 15000, 10000, 8000, 7000, 6500, 6000,
+            5800, 5600, 5400, 5200, 4000]
+    # equal metrics at the end and after it, the end sample an arrival
+    level = [9000, 20000 + 5000j, 12000, 30000 + 8000j, 18000, 12000, 9000] + tail
+    level += [6000 + 1000j, 1000 + 6000j] + echo
+    # lower after the end, the end sample falling
+    lower = [9000, 30000, 20000, 15000, 12000, 10000, 9000, 8000, 7000, 6500, 60000, 30000,
+             12000, 9000, 8000, 7000, 6500, 4000]
+    reference = 1
+
+    # as second chirp, then as first chirp, then with a span of 8 as first chirp
+    s.quiet(30)
+    s.samples([20000 + 5000j])
+    s.quiet(600 - reference - 1)
+    s.samples(level)
+    s.quiet(1500)
+    s.samples(level)
+    s.quiet(600 - len(level) + reference - 1)
+    s.samples([20000 + 5000j])
+    s.quiet(1500)
+    s.config(span=8)
+    s.samples(lower)
+    s.quiet(600 - len(lower) + reference - 1)
+    s.samples([20000 + 5000j])
+    s.quiet(800)
+
+    assert [equal for _, equal in s.reopens] == [True, True, False, False], s.reopens
+    own = 30000**2 + 8000**2
+    records = [record for _, _, record in s.pairings]
+    assert len(records) == 3 and records[0].metric_second == own and records[1].metric_first == own
+    assert records[2].metric_first == 30000**2
+    return s.write(folder)
+
+
 def case_count_wrap(folder):
     s = Stream("sync_count_wrap", count=(1 << 32) - 380, seed=20)
     s.config(span=24, k=0xFC00)
@@ -329,8 +482,7 @@ def case_count_wrap(folder):
 
 def case_plateau(folder):
     # equal metrics: the earliest of two equal strongest arrivals, a flat top at the end of a
-    # window, a fraction that reaches the clamp, a flat parabola (q = 0) and an arrival on the
-    # first sample
+    # window, peaks with equal neighbours and an arrival on the first sample
     s = Stream("sync_plateau", count=3000, seed=21)
     s.config(span=48)
     s.format(0, 200, 10, 20)
@@ -366,7 +518,29 @@ def case_plateau(folder):
     s.quiet(197)
     s.samples([low[1], 50000 + 9000j, low[0]])
     s.quiet(40)
+
+    # refinement corners, each paired 200 samples later with a plain peak: a vertex clamped
+    # to a quarter sample, q below zero off the centre, both half-sample values clamped to
+    # 18 bits, equal half-sample magnitudes, and the largest normalizing shift
+    for corner in REFINEMENT_CORNERS:
+        s.samples([low[0]] + [complex(*v) for v in corner] + [low[1]])
+        s.quiet(195)
+        s.samples([low[0], 40000 + 30000j, 30000 + 25000j, low[1]])
+        s.quiet(300)
+    s.level = 1
+    for _ in range(2):
+        s.samples([0, 1 + 1j, 1j, 0])
+        s.quiet(196, sigma=0.0)
+    s.quiet(300, sigma=0.0)
     return s.write(folder)
+
+
+REFINEMENT_CORNERS = [
+    ((29215, 10392), (36935, 11989), (36935, -11989)),
+    ((29215, 10488), (36935, 11989), (36935, -11989)),
+    ((131000, 0), (131071, 0), (131071, 0)),
+    ((49000, 0), (50000, 0), (49000, 0)),
+]
 
 
 def case_random(folder, seed):
@@ -437,6 +611,8 @@ CASES = [
     case_two_fit,
     case_busy_drop,
     case_disable_queued,
+    case_disable_completion,
+    case_reopen,
     case_count_wrap,
     case_plateau,
 ]

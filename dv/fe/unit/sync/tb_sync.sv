@@ -98,6 +98,22 @@ module tb_sync;
     end
   end
 
+  // enable cleared a set number of cycles after the next sample is taken
+  localparam int HaltSettle = 1000;
+  logic   halt_armed = 1'b0;
+  logic   halt_busy = 1'b0;
+  longint halt_delay = 0;
+  longint halt_taken = -1;
+
+  always @(negedge clk) begin
+    if (halt_armed && halt_taken < 0 && metric_taken) halt_taken = cycle - 1;
+    if (halt_armed && halt_taken >= 0 && cycle >= halt_taken + halt_delay) begin
+      halt_busy   = !metric.ready;
+      ctrl.enable = 1'b0;
+      halt_armed  = 1'b0;
+    end
+  end
+
   // monitors
   always @(negedge clk) begin
     if (rst_n) begin
@@ -270,6 +286,27 @@ module tb_sync;
                    "queue %0d and history %0d after disable", ctrl.queue_depth, ctrl.hist_count));
         end
         seen_cut = 0;
+      end else if (word == "halt") begin
+        // arm after the previous sample's taken flag has fallen
+        @(negedge clk);
+        halt_delay = longint'(values[0]);
+        halt_taken = -1;
+        halt_armed = 1'b1;
+      end else if (word == "halted") begin
+        // wait past the longest completion, so that a push that was not abandoned shows
+        while (halt_taken < 0 || cycle < halt_taken + HaltSettle) @(negedge clk);
+        if (halt_armed || ctrl.enable) tb_error("enable not cleared by the halt");
+        if (!halt_busy) tb_error("enable cleared after the completion had ended");
+        if (seen_cut != int'(values[0])) begin
+          tb_error($sformatf("%0d queued records cut, expected %0d", seen_cut, values[0]));
+        end
+        seen_cut = 0;
+        check_pending();
+        if (ctrl.queue_depth != 0 || ctrl.hist_count != 0 || rec.valid) begin
+          tb_error($sformatf(
+                   "queue %0d and history %0d after halt", ctrl.queue_depth, ctrl.hist_count));
+        end
+        if (metric.ready !== 1'b1) tb_error("metric ready low while disabled");
       end else if (word == "reset") begin
         // somewhere in the work on the last sample, often inside its completion
         repeat ($urandom_range(600)) @(negedge clk);
