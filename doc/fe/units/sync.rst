@@ -97,8 +97,11 @@ Completion
 The sequencer in ``enm_fe_sync`` runs the steps below for a completed
 cluster. The first sample after ENABLE is set runs the span step alone. The
 refinement belongs to the entry step, so every completed cluster with an
-arrival is refined once, and a record takes the two refined times from the
-history entries.
+arrival is refined once. A record takes :math:`T_1` from the paired history
+entry and :math:`T_2` from the new cluster's entry, which the calculator holds
+through the pair step. The new entry is stored only when it pairs with
+nothing, after the oldest entry of a full history has left, so the scan always
+sees the full history.
 
 .. list-table:: Completion steps
    :header-rows: 1
@@ -143,8 +146,11 @@ divisions, 11 for each of the products :math:`L \cdot \mathit{step}` and
 :math:`K \cdot a`, 2 for the start sum, 13 for the rotator product and the
 done register.
 
-A cluster with no arrival ends after the span step and is discarded. A
-cluster that pairs with nothing ends after the pair step. The sequencer is
+A cluster with no arrival is discarded after the span step, and a cluster
+that pairs with nothing is stored in the pair step. Every sample ends with the
+age step, with or without a completion. Clearing ENABLE returns the sequencer
+to idle in the next cycle and a push needs ENABLE, so a completion in progress
+ends with no history write, record or count. The sequencer is
 idle again at most 594 cycles after it takes a sample, and ``metric.ready`` is
 high again at most 595 cycles after it. The bound takes the longest calculator
 operations above, a pairing step of 19 cycles with 8 entries and no fit, and
@@ -379,7 +385,8 @@ completing sample that opens the next cluster of a stronger echo, the count
 wrap, and equal metrics on a plateau, where one refinement has a denominator
 :math:`q` that is not positive and one reaches the clamp of :math:`v`. The plateau test also pairs the corners of the
 refinement: a vertex clamped to a quarter sample, :math:`q` below zero off the
-centre, both half-sample values clamped to 18 bits, equal half-sample
+centre, a correlation of :math:`2^{17}` shifted right before the
+interpolation, equal half-sample
 magnitudes, and the largest normalizing shift (15). Twelve random tests mix
 pairs, lone
 clusters, register changes, stalls of the resampler, ENABLE clears and resets
