@@ -21,9 +21,23 @@ EQ_STAGES := $(NETLIST_OUT)/synth/stages
 GLS_NETLIST ?= $(EQ_NETLIST)
 GLS_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_CMD := poppy sim -F {filelist} {extra} --top {top} --seed {seed} --timescale 1ps/1ps -nospecify {plusargs}
+
+# the probe fails in every cycle after reset, so a long test can stop after this many errors
+GLS_PROBE_ERRORS ?=
+GLS_PROBE_CMD = poppy sim -F {filelist} {extra} --top {top} --seed {seed} --timescale 1ps/1ps -nospecify \
+	$(if $(GLS_PROBE_ERRORS),--stop-after-errors $(GLS_PROBE_ERRORS) ){plusargs}
 GLS_EXTRA = -v $(abspath $(1)) -v $(GLS_CELLS)/sg13g2_stdcell.v -v $(GLS_CELLS)/sg13g2_udp.v
 GLS_JOBS ?= 2
+
+# the testbench and lists of the block, and the run and messages that the probe must fail with
+GLS_LIST ?= dv/gls/gls.list
+GLS_PROBE_LIST ?= dv/gls/probe.list
+GLS_FILELIST ?= dv/gls/enm_gls.f
+GLS_TB_TOP ?= enm_tb_top
+GLS_PREPARE ?=
 GLS_PROBE_REGISTER ?= irq_q
+GLS_PROBE_RUN ?= smoke_1
+GLS_PROBE_MESSAGES ?= unknown handshake output|unknown control output after reset
 
 .PHONY: pnr-equiv equiv-ref equiv-stages gls gls-tests gls-probe
 
@@ -52,20 +66,21 @@ gls: gls-tests gls-probe
 
 gls-tests:
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST)"; exit 1; }
-	$(PYTHON) scripts/run_tests.py --list dv/gls/gls.list --filelist dv/gls/enm_gls.f --top enm_tb_top \
+	$(PYTHON) scripts/run_tests.py --list $(GLS_LIST) --filelist $(GLS_FILELIST) --top $(GLS_TB_TOP) \
 		--build $(NETLIST_OUT)/gls --jobs $(GLS_JOBS) --timeout 3600 --sim-cmd '$(GLS_CMD)' \
-		--extra "$(call GLS_EXTRA,$(GLS_NETLIST))"
+		--extra "$(call GLS_EXTRA,$(GLS_NETLIST))" --prepare '$(GLS_PREPARE)'
 
 gls-probe:
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST)"; exit 1; }
 	@mkdir -p $(NETLIST_OUT)/gls-probe
 	$(PYTHON) scripts/netlist_probe.py --netlist $(GLS_NETLIST) --register $(GLS_PROBE_REGISTER) \
 		--out $(NETLIST_OUT)/gls-probe/probe.v
-	@if $(PYTHON) scripts/run_tests.py --list dv/gls/probe.list --filelist dv/gls/enm_gls.f --top enm_tb_top \
-		--build $(NETLIST_OUT)/gls-probe --jobs 1 --timeout 3600 --sim-cmd '$(GLS_CMD)' \
-		--extra "$(call GLS_EXTRA,$(NETLIST_OUT)/gls-probe/probe.v)"; then \
+	@if $(PYTHON) scripts/run_tests.py --list $(GLS_PROBE_LIST) --filelist $(GLS_FILELIST) --top $(GLS_TB_TOP) \
+		--build $(NETLIST_OUT)/gls-probe --jobs 1 --timeout 3600 --sim-cmd '$(GLS_PROBE_CMD)' \
+		--extra "$(call GLS_EXTRA,$(NETLIST_OUT)/gls-probe/probe.v)" --prepare '$(GLS_PREPARE)'; then \
 		echo "x probe: $(GLS_PROBE_REGISTER) held at x went unseen"; exit 1; fi
-	@log=$(NETLIST_OUT)/gls-probe/smoke_1/sim.log; \
-	grep -q "unknown handshake output" $$log && grep -q "unknown control output after reset" $$log \
-		|| { echo "x probe: the run failed, but not on an unknown output ($$log)"; exit 1; }; \
-	echo "x probe: $(GLS_PROBE_REGISTER) held at x fails both checks of unknown outputs"
+	@log=$(NETLIST_OUT)/gls-probe/$(GLS_PROBE_RUN)/sim.log; messages='$(GLS_PROBE_MESSAGES)'; IFS='|'; \
+	for message in $$messages; do \
+		grep -q "$$message" $$log || { echo "x probe: the run failed, but not with '$$message' ($$log)"; exit 1; }; \
+	done; \
+	echo "x probe: $(GLS_PROBE_REGISTER) held at x fails every check of unknown outputs"
