@@ -242,3 +242,41 @@ regress:
 
 clean:
 	rm -rf $(BUILD)
+
+# pnr-fe: the front end through the steps of pnr, outside CI, two units laid out at a time.
+# Synthesis and the equivalence reference read a copy of rtl/ taken when pnr-fe starts, so
+# that both see the same RTL while the tree changes.
+FE_PNR_RTL := $(BUILD)/pnr-fe-rtl
+FE_PNR_SETTINGS = SYN_TOP=enm_fe_top SYN_FILELIST=$(FE_PNR_RTL)/enm_fe.f SYN_SDC=syn/enm_fe.sdc \
+	SYN_OUT=$(BUILD)/synth-fe SYN_UNITS="$(FE_SYN_UNITS)" LAYOUT_UNITS="$(FE_SYN_UNITS)" \
+	LAYOUT_OUT=$(BUILD)/layout-fe LAYOUT_CORES=3 LAYOUT_JOBS=2 LAYOUT_MACROS="enm_fe_ring=4 enm_fe_corr=1" \
+	NETLIST_OUT=$(BUILD)/netlist-fe NETLIST_THREADS=3 \
+	GLS_LIST=dv/fe/gls/gls.list GLS_PROBE_LIST=dv/fe/gls/probe.list GLS_FILELIST=dv/fe/gls/enm_fe_gls.f \
+	GLS_TB_TOP=enm_fe_tb_top GLS_PREPARE="$(PYTHON) dv/fe/tests/fe_gen.py {name} {seed} --folder {folder}" \
+	GLS_PROBE_REGISTER=irq GLS_PROBE_RUN=burst_a0_3 GLS_PROBE_ERRORS=100 \
+	GLS_PROBE_MESSAGES="irq unknown|unknown control output after reset"
+FE_LAYOUT_TARGETS := $(addprefix layout-fe-,$(FE_SYN_UNITS))
+
+.PHONY: pnr-fe pnr-fe-rtl layout-fe layout-block-fe layout-report-fe pnr-equiv-fe gls-fe gls-tests-fe \
+	gls-probe-fe $(FE_LAYOUT_TARGETS)
+
+pnr-fe: pnr-fe-rtl
+	$(MAKE) pnr $(FE_PNR_SETTINGS)
+
+# the copy, and beside it the time and the state of rtl/ against the last commit
+pnr-fe-rtl:
+	rm -rf $(FE_PNR_RTL) && mkdir -p $(FE_PNR_RTL) && cp -r rtl/. $(FE_PNR_RTL)/
+	{ date -u; git log -1 --format='%h %s'; git status --short -- rtl; git diff --stat HEAD -- rtl; } \
+		> $(FE_PNR_RTL).txt
+
+$(FE_PNR_RTL)/enm_fe.f:
+	$(MAKE) pnr-fe-rtl
+
+layout-fe: | $(FE_PNR_RTL)/enm_fe.f
+	$(MAKE) -k -j2 layout $(FE_PNR_SETTINGS)
+
+layout-block-fe layout-report-fe pnr-equiv-fe gls-fe gls-tests-fe gls-probe-fe: | $(FE_PNR_RTL)/enm_fe.f
+	$(MAKE) $(@:-fe=) $(FE_PNR_SETTINGS)
+
+$(FE_LAYOUT_TARGETS): layout-fe-%: | $(FE_PNR_RTL)/enm_fe.f
+	$(MAKE) layout-$* $(FE_PNR_SETTINGS)

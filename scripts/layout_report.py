@@ -163,8 +163,17 @@ def main():
                         help="the flow's report folder of the platform")
     parser.add_argument("--block", type=Path,
                         help="timing of the whole block from the routed units")
+    parser.add_argument("--macros", action="append", default=[], metavar="UNIT=COUNT",
+                        help="number of SRAM macros that the unit must hold")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+
+    expected_macros = {}
+    for pair in args.macros:
+        unit, _, count = pair.partition("=")
+        if unit not in args.units or not count.isdigit():
+            parser.error(f"--macros {pair}: expected UNIT=COUNT for a listed unit")
+        expected_macros[unit] = int(count)
 
     rows = []
     path_rows = []
@@ -198,6 +207,8 @@ def main():
             path_rows.append([f"``{unit}``", f"{check}, {corner}", f"{slack:+.3f}",
                               f"``{start}``", f"``{end}``"])
         failures.extend(f"{unit}: {miss}" for miss in misses(figures))
+        if unit in expected_macros and figures["macros"] != expected_macros[unit]:
+            failures.append(f"{unit}: {figures['macros']} macros, expected {expected_macros[unit]}")
 
     print(table("Layout results (slacks in ns)",
                 ["Unit", "Cells", "Macros", "Die (µm)", "Area (µm²)", "Utilization",

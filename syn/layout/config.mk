@@ -51,6 +51,12 @@ else ifeq ($(DESIGN_NAME),enm_ingest)
   export CORE_AREA = 20 20 780 680
 else ifeq ($(DESIGN_NAME),enm_control)
   export CORE_UTILIZATION = 35
+else ifeq ($(DESIGN_NAME),enm_fe_ring)
+  export DIE_AREA = 0 0 1900 1100
+  export CORE_AREA = 20 20 1880 1080
+else ifeq ($(DESIGN_NAME),enm_fe_corr)
+  export DIE_AREA = 0 0 900 850
+  export CORE_AREA = 20 20 880 830
 else
   export CORE_UTILIZATION = 45
 endif

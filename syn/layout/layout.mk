@@ -1,6 +1,7 @@
 LAYOUT_UNITS ?= enm_sbm enm_vit_core enm_transmit enm_list enm_feedback enm_ingest enm_control
 LAYOUT_OUT ?= $(BUILD)/layout
 LAYOUT_CORES ?= 4
+LAYOUT_JOBS ?= 1
 LAYOUT_CONFIG := syn/layout/config.mk
 LAYOUT_NETLIST := $(SYN_OUT)/$(SYN_TOP).v
 LAYOUT_TARGETS := $(addprefix layout-,$(LAYOUT_UNITS))
@@ -20,7 +21,7 @@ LAYOUT_FAST_LIBS := $(FLOW_HOME)/platforms/$(LAYOUT_PLATFORM)/lib/sg13g2_stdcell
 # timed at both corners.
 pnr:
 	$(MAKE) synth SYN_REPORT_ONLY=1
-	-$(MAKE) -k layout
+	-$(MAKE) -k -j$(LAYOUT_JOBS) layout
 	@status=0; \
 	$(MAKE) layout-block || status=1; \
 	$(MAKE) layout-report || status=1; \
@@ -40,6 +41,7 @@ $(LAYOUT_TARGETS): layout-%: $(LAYOUT_NETLIST)
 	@echo "layout of $*: $(LAYOUT_OUT)/$*.log"
 	@$(LAYOUT_FLOW) DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) DESIGN_NAME=$* \
 		WORK_HOME=$(abspath $(LAYOUT_OUT)) SYNTH_NETLIST_FILES=$(abspath $(LAYOUT_NETLIST)) \
+		SDC_FILE=$(abspath $(SYN_SDC)) \
 		NUM_CORES=$(LAYOUT_CORES) finish > $(LAYOUT_OUT)/$*.log 2>&1 \
 		|| { tail -n 30 $(LAYOUT_OUT)/$*.log; echo "layout of $* failed"; exit 1; }
 
@@ -56,6 +58,9 @@ layout-block:
 		$(call LAYOUT_TCL,$(LAYOUT_CORES)) syn/layout/block_sta.tcl > $(LAYOUT_OUT)/block/block.log 2>&1 \
 		|| { tail -n 20 $(LAYOUT_OUT)/block/block.log; exit 1; }
 
+# LAYOUT_MACROS lists UNIT=COUNT for the units whose SRAM macros are checked by count
+LAYOUT_MACROS ?=
+
 layout-report:
 	$(PYTHON) scripts/layout_report.py --reports $(LAYOUT_OUT)/reports/$(LAYOUT_PLATFORM) \
-		--block $(LAYOUT_OUT)/block/block_timing.rpt $(LAYOUT_UNITS)
+		--block $(LAYOUT_OUT)/block/block_timing.rpt $(addprefix --macros ,$(LAYOUT_MACROS)) $(LAYOUT_UNITS)
