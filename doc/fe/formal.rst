@@ -76,7 +76,7 @@ it computes.
      - Rule checked in simulation
    * - ``enm_fe_sync_calc`` (with the multiplier, CORDIC and divider in it)
      - ``op_done`` once for each ``op_start``, two or more cycles after it. In
-       the ``progress`` task it comes at most 97, 76 and 295 cycles after the
+       the ``progress`` task it comes at most 97, 301 and 165 cycles after the
        start of a span, entry and record operation. Class bounds, ageing span,
        the new entry's count and the record's class, step, start and
        :math:`N` are free, with :math:`N` not zero. The record carries the
@@ -200,10 +200,10 @@ above.
    * - Assertion
      - Statement
    * - ``f_seq_idle_bound``
-     - the sequencer is idle again at most 499 cycles after the sync unit takes
+     - the sequencer is idle again at most 594 cycles after the sync unit takes
        a sample
    * - ``f_ready_bound``
-     - ``metric.ready`` is high again at most 500 cycles after the sync unit
+     - ``metric.ready`` is high again at most 595 cycles after the sync unit
        takes a sample
    * - ``f_start_bound``
      - a record that the resampler takes has its first header beat accepted on
@@ -237,17 +237,20 @@ their starts.
      - 12 for each of the 8 classes (multiply start, 9 to the product, bound,
        maximum), and the done register
    * - entry
-     - 68 to 76
+     - 232 to 301
      - 12 to the ratio product (3 chunk pairs), 1 to 9 for the candidate scan
        (one cycle per candidate tried, at most 8 first arrivals and the
-       strongest), 3 CORDIC runs of 18 cycles, and the done register
+       strongest), 2 for the normalizing shift, 58 for each rail of the
+       half-sample values, 5 CORDIC runs of 18 cycles, 5 for the centre,
+       :math:`p` and :math:`q`, 62 for the vertex division (1 when
+       :math:`q \leq 0` skips it), 4 for the vertex and its correction, and
+       the done register
    * - record
-     - 171 to 295
-     - 66 for each refinement with its division (4 when :math:`q \leq 0`
-       skips it), 1 for :math:`\delta`, 62 for each of the step and :math:`a`
-       divisions, 11 and 11 for the products :math:`L \cdot step` and
-       :math:`K \cdot a`, 2 for the start sum, 13 for the rotator product,
-       and the done register
+     - 165
+     - 2 for the two refined times, 1 for :math:`\delta`, 62 for each of the
+       step and :math:`a` divisions, 11 and 11 for the products
+       :math:`L \cdot step` and :math:`K \cdot a`, 2 for the start sum, 13
+       for the rotator product, and the done register
 
 The sequencer spends one cycle more in each calculator step than the
 operation's latency, because it starts the operation in the cycle it enters the
@@ -269,27 +272,27 @@ entries and no fit. The ageing step takes 4 cycles.
      - 98
    * - entry
      - 102
-     - 77
+     - 302
    * - pair
-     - 179
+     - 404
      - 19
    * - record
-     - 198
-     - 296
+     - 423
+     - 166
    * - push
-     - 494
+     - 589
      - 1
    * - age
-     - 495
+     - 590
      - 4
    * - idle
-     - 499
+     - 594
      -
 
 ``sample_release`` is registered with the return to idle, so the tracking
-stage raises ``metric.ready`` one cycle later, in cycle 500. A sample without a
+stage raises ``metric.ready`` one cycle later, in cycle 595. A sample without a
 completion, and a completion that ends after the span, entry or pair step, takes
-fewer cycles. The sync unit testbench saw at most 491 cycles per sample.
+fewer cycles. The sync unit testbench saw at most 586 cycles per sample.
 
 The start bound follows from the output unit. The resampler takes a record only
 when it is idle, which is at least two cycles after the output unit accepted
@@ -388,8 +391,8 @@ written apart from the proof's.
        ``a_calc_entry``, ``a_calc_record``
      - the rules of the calculator's stand-in
    * - ``a_seq_idle_within``, ``a_ready_within``
-     - after a sample is taken, the sequencer is idle again within 499 cycles
-       and ``metric.ready`` is high within 500
+     - after a sample is taken, the sequencer is idle again within 594 cycles
+       and ``metric.ready`` is high within 595
 
 .. list-table:: Assertions in ``enm_fe_out_chk`` (bound to ``enm_fe_out``)
    :header-rows: 1
@@ -498,7 +501,7 @@ Not covered
 - Record fields other than the sequence number and :math:`N`, and sample data.
 - Whether a record waiting behind a burst starts within a bound. That wait
   depends on the burst before it, its ring data and ``m_bb``.
-- The tightness of the bounds. No proof shows a run that reaches 499, 500, 18
+- The tightness of the bounds. No proof shows a run that reaches 594, 595, 18
   or 19 cycles, and the proofs show no trace from reset for any property.
 - The pairing that meets a full queue in the cycle its head leaves is covered
   by the proof only, because no test reaches it.

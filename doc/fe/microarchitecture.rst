@@ -125,7 +125,7 @@ Cycle budget
      - 3,840
    * - sync, per completed cluster: candidate choice, 2 half-sample values,
        5 magnitudes, pairing (8 entries x 8 classes), 3 divisions, multiplies
-     - about 600
+     - at most 595
      - one completion per CLUSTER_SPAN samples
    * - resamp and out, per output sample
      - at most 64

@@ -456,14 +456,14 @@ measured by the command of ``make test-fe``.
      - From the input beat that completes the second chirp's cluster (from the
        model) to the transfer of the first header beat, worst of two bursts
      - 8,000 cycles
-     - 1,618 cycles
+     - 1,713 cycles
    * - Output rate
      - Largest gap between the transfers of consecutive sample beats, worst of
        two bursts, whose data is in the ring when the header leaves
      - 64 cycles
      - 52 cycles
 
-The gap from the last header beat to the first sample beat (94 cycles) holds
+The gap from the last header beat to the first sample beat (95 cycles) holds
 the resampler's pipeline fill and is reported but not held to the 64-cycle
 limit, which is read as a rate.
 
