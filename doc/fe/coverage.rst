@@ -74,11 +74,12 @@ reached.
 Results
 -------
 
-The figures below were measured with the command of ``make coverage-fe`` on two
-jobs and the 49 tests of ``dv/fe/tests/top.list``. The command was run in a
-copy of the working tree, so that the RTL, which was still being edited, could
-not change between the build and the annotation. Every test passed in this
-build, and no exclusion was noted as unused or covered.
+The figures below were measured by ``make coverage-fe`` on eight jobs with
+the 56 tests of ``dv/fe/tests/top.list``, in the run of ``.ci/run`` on a clean
+clone of this revision. Every test passed in this build. The exclusion of the
+control unit's field case was noted as covered in that run, because its line
+had moved, and is corrected since, so the control unit's missed line and
+branch below are that excluded item.
 
 .. list-table:: Coverage by unit
    :header-rows: 1
@@ -94,10 +95,10 @@ build, and no exclusion was noted as unused or covered.
      - 47
      - 100.0%
    * - control
-     - 144
-     - 100.0%
-     - 89
-     - 100.0%
+     - 149
+     - 99.3%
+     - 92
+     - 98.9%
    * - corr
      - 331
      - 98.8%
@@ -124,21 +125,24 @@ build, and no exclusion was noted as unused or covered.
      - 22
      - 100.0%
    * - sync
-     - 608
-     - 99.7%
-     - 332
-     - 99.7%
+     - 788
+     - 99.5%
+     - 410
+     - 99.3%
    * - total
-     - 1,814
-     - 99.1%
-     - 883
-     - 99.1%
+     - 1,999
+     - 99.0%
+     - 964
+     - 98.9%
 
-All 11 cover points were hit. Six are the port checker's (backpressure on
-``m_bb``, a cut beat, a full burst, a reset during a burst, a ``pslverr``
-answer and a rising ``irq``) and five are the unit checkers' (output stall and
-overrun in the ddc, a full record queue, BUSY and a full history in the sync
-unit). The scenario points of the test plan are reached by the tests it names,
+All 18 cover points were hit. Seven are the port checker's (backpressure on
+``m_bb``, a cut beat, a full burst, a reset during a burst, an APB access
+whose setup phase fell in reset, a ``pslverr`` answer and a rising ``irq``),
+five the unit checkers' (output stall and overrun in the ddc, a full record
+queue, BUSY and a full history in the sync unit), one the history checker's (a
+pairing across the count's wrap) and five the record checker's (a BUSY drop, a
+queued record dropped, a record dropped at its first check, a cut burst and a
+full burst). The scenario points of the test plan are reached by the tests it names,
 which all passed.
 
 Three tests were added for branches that no test reached. ``multipath_many``
@@ -146,8 +150,8 @@ sends one burst over a weak first path, below REF_RATIO of the strongest, and
 eleven later paths, so the reference scan passes over the first candidate and
 the candidate store fills. ``saturated_pair`` pairs two saturated plateaus of
 the correlation (see ``corr_saturation`` in the Front end mutants document), so
-the magnitude at each arrival equals the one after it and the fraction of the
-arrival time is clamped at one half. ``corr_saturation`` also reaches the
+the magnitudes of the half-sample grid are all equal and the fraction of the
+arrival time is 0. ``corr_saturation`` also reaches the
 positive limit of the correlation.
 
 Lines and branches not reached
@@ -165,17 +169,22 @@ of the branches around them show the positive limit of the correlation reached
 218 times (``corr_saturation`` and ``saturated_pair``), that of the rotator 11
 times and that of the interpolator twice. They are left in the figures rather than excluded.
 
-In ``enm_fe_sync_calc`` the fraction step skips the division when the
-denominator of the peak fit is zero or negative (two lines and one branch). The
-reference arrival is a local maximum of the metric, so only equal magnitudes
-at and around it, after the rounding of the CORDIC, lead there. No test reaches
-it.
+In the sync unit the refinement skips the vertex division when the
+denominator :math:`q` is zero or negative (one branch of ``enm_fe_sync_calc``).
+The reference arrival is a local maximum of the metric, so only equal
+magnitudes around it lead there. No top-level test reaches it, and the sync
+unit testbench reaches it once (``sync_plateau``). The saturation of the
+half-sample values in ``enm_fe_sync_refine`` (``round_half``, two lines and one
+branch) cannot act, because the normalizing shift keeps every component below
+:math:`2^{16}`, and is left in the figures as a guard. The right shift of a
+correlation of :math:`2^{16}` or more in the same module ends its branch with
+``return`` and so counts as missed, as above.
 
 Run time
 --------
 
-On two jobs ``make coverage-fe`` took 11 minutes 17 seconds, of which about
-1.5 minutes are the Verilator build, with 23 minutes of processor time in the
-tests. On eight jobs the tests are bound by the longest one (``target_cycles``,
-about 4 minutes in this build), so the target is expected to take about 6
-minutes. That figure is an estimate, because only two jobs were used here.
+In the run of ``.ci/run`` on eight cores, ``make coverage-fe`` took about 15
+minutes, of which about 1 minute is the Verilator build. The tests are bound by
+the longest ones in this build, ``clear_cut`` (7 minutes) and ``clear_busy``
+(5.5 minutes), which run a burst six times to place a clear in each cycle
+around its event.
