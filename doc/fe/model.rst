@@ -200,7 +200,13 @@ Results
 
 ``make fe-targets`` (run as ``scripts/fe_targets.py --jobs 3``, fixed seeds,
 856 s) gave the figures below at the reset values of the registers. All six
-targets were met.
+targets were met. That run came before the right shift of large correlation
+values and the clamp of an off-centre vertex (Doppler front end arithmetic,
+section "Refinement"), which change only the fraction of an arrival time. The
+timing run was repeated on the models with both changes
+(``scripts/fe_targets.py --only timing``) and gave the same 1,985 of 2,000
+bursts. The other five targets do not use the fraction, and the timing split
+below was not repeated.
 
 .. list-table::
    :header-rows: 1
