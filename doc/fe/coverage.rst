@@ -76,10 +76,8 @@ Results
 
 The figures below were measured by ``make coverage-fe`` on eight jobs with
 the 56 tests of ``dv/fe/tests/top.list``, in the run of ``.ci/run`` on a clean
-clone of this revision. Every test passed in this build. The exclusion of the
-control unit's field case was noted as covered in that run, because its line
-had moved, and is corrected since, so the control unit's missed line and
-branch below are that excluded item.
+clone of this revision. Every test passed in this build, and no exclusion was
+noted as unused or covered.
 
 .. list-table:: Coverage by unit
    :header-rows: 1
@@ -96,9 +94,9 @@ branch below are that excluded item.
      - 100.0%
    * - control
      - 149
-     - 99.3%
-     - 92
-     - 98.9%
+     - 100.0%
+     - 91
+     - 100.0%
    * - corr
      - 331
      - 98.8%
@@ -131,9 +129,9 @@ branch below are that excluded item.
      - 99.3%
    * - total
      - 1,999
+     - 99.1%
+     - 963
      - 99.0%
-     - 964
-     - 98.9%
 
 All 18 cover points were hit. Seven are the port checker's (backpressure on
 ``m_bb``, a cut beat, a full burst, a reset during a burst, an APB access
