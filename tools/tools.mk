@@ -24,3 +24,6 @@ tools-check:
 	@for tool in poppy gatesyn verilator slang verible-verilog-format; do \
 		command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+ELAB_BF_CMD = gatesyn lint --top enm_bf_top --rules chip --no-latches --portable \
+	--ours $(MACRO_MODELS_CAT) -F rtl/enm_bf.f
