@@ -240,7 +240,7 @@ Registers
 
 The registers are 32 bits wide at word addresses. An access completes in its
 first access cycle (``pready`` high), except a read of STEER, which completes
-in its second or third access cycle with ``pready`` low before. ``pstrb`` is
+in its third access cycle, with ``pready`` low in the first two. ``pstrb`` is
 honoured per byte on writable registers, and a value is checked after the
 strobes are applied, so a write with no strobe set changes nothing and
 succeeds. A STEER write with some but not all strobes set is refused. On
