@@ -242,8 +242,10 @@ The registers are 32 bits wide at word addresses. An access completes in its
 first access cycle (``pready`` high), except a read of STEER, which completes
 in its third access cycle, with ``pready`` low in the first two. ``pstrb`` is
 honoured per byte on writable registers, and a value is checked after the
-strobes are applied, so a write with no strobe set changes nothing and
-succeeds. A STEER write with some but not all strobes set is refused. On
+strobes are applied, so a write with no strobe set to a writable register
+changes nothing and succeeds, also where the value or a pending commit would
+refuse it. A write to a read-only register is refused whatever its strobes. A
+STEER write with some but not all strobes set is refused. On
 COMMIT, IRQ_STATUS and COUNTER_CLEAR a byte without its strobe counts as zero.
 An access to an unmapped or unaligned address, a write to a read-only
 register, or a refused write completes with ``pslverr`` high and changes

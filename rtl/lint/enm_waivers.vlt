@@ -11,3 +11,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/enm_soft_rd_if.sv" -match "*rsp_data*
 lint_off -rule UNUSEDSIGNAL -file "*dv/macro_models/*"
 lint_off -rule UNUSEDPARAM -file "*rtl/fe/pkg/enm_fe_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/fe/pkg/enm_fe_tables_pkg.sv"
+
+// the beamformer package carries constants of the specification shared by every unit and the testbench
+lint_off -rule UNUSEDPARAM -file "*rtl/bf/pkg/enm_bf_pkg.sv"
+
+// the beam interface instance at the top level and the beam index inside it share the name beam
+lint_off -rule VARHIDDEN -file "*rtl/bf/if/enm_bf_beam_if.sv" -match "*'beam'*"
