@@ -224,7 +224,8 @@ the committed set only. A write of one to COMMIT in cycle :math:`c` makes the
 commit pending from cycle :math:`c + 1`. The block then generates the taps of
 every pair from the shadow set (section "Arithmetic") and is done in cycle
 :math:`c + 14400`. The swap to the new set takes place in the first cycle
-:math:`S \geq c + 14400` in which no pass is running, and a pass that would
+:math:`S \geq c + 14400` in which no pass that started before :math:`S` is
+running, and a pass that would
 start in cycle :math:`S` starts in :math:`S + 1` instead. The commit is
 pending through cycle :math:`S`. The first pass that uses the new set is the
 first pass that starts after :math:`S`, and its group carries the mark. The
