@@ -1,0 +1,1 @@
+enm_bf_engine.sv
