@@ -34,6 +34,8 @@ module enm_bf_meter
 
   // sums
   logic [MeterSumW-1:0] sum_q[Meters];
+  logic [MeterSumW-1:0] sum_selected;
+  logic [MeterSumW-1:0] sum_next;
 
   // window
   logic open_q;
@@ -152,6 +154,18 @@ module enm_bf_meter
     end
   end
 
+  // one adder for every sum, the index decoded so no read passes the last sum
+  always_comb begin
+    sum_selected = '0;
+    for (int i = 0; i < Meters; i++) begin
+      if (square_index_q == MeterIndexW'(i)) begin
+        sum_selected = sum_q[i];
+      end
+    end
+  end
+
+  assign sum_next = sum_selected + MeterSumW'(square_q);
+
   // sums, cleared at the first take of a window
   always_ff @(posedge clk) begin
     if (!rst_n || new_window) begin
@@ -159,7 +173,11 @@ module enm_bf_meter
         sum_q[i] <= '0;
       end
     end else if (square_valid_q) begin
-      sum_q[square_index_q] <= sum_q[square_index_q] + MeterSumW'(square_q);
+      for (int i = 0; i < Meters; i++) begin
+        if (square_index_q == MeterIndexW'(i)) begin
+          sum_q[i] <= sum_next;
+        end
+      end
     end
   end
 

@@ -55,7 +55,16 @@ module enm_bf_steer_mac
   assign weight_round = round == WeightRound;
   assign power = weight_round ? '0 : TopPower - round;
   assign top_coef = CoefW'(Coef[tap_index][FarrowOrder]);
-  assign add_coef = CoefW'(Coef[tap_index][power]);
+
+  // power never passes the order, so the select is written out to keep every read inside the table
+  always_comb begin
+    add_coef = '0;
+    for (int p = 0; p <= FarrowOrder; p++) begin
+      if (power == RoundW'(p)) begin
+        add_coef = CoefW'(Coef[tap_index][p]);
+      end
+    end
+  end
 
   // multiplier inputs
   logic signed [CoefW-1:0] mul_a;
