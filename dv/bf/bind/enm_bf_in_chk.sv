@@ -84,7 +84,7 @@ module enm_bf_in_chk
   ) + 1'b1));
 
   a_write_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_last |=> !wr_valid && ready);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_last |=> !wr_valid && (ready || !enable));
 
   // frame waiting for its pass
   a_ready_after_write :

@@ -159,7 +159,8 @@ module enm_bf_out
   end
 
   // stream
-  assign m_beam_tvalid = head_valid_q;
+  // valid is gated by reset itself, so no beat is offered in a cycle in which reset is asserted
+  assign m_beam_tvalid = head_valid_q && rst_n;
   assign m_beam_tdata  = head_q.sample;
   assign m_beam_tdest  = head_q.beam;
   assign m_beam_tuser  = head_q.mark;

@@ -1,0 +1,13 @@
+// driven by the testbench classes through a virtual interface
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+interface enm_bf_tb_arr_if (
+    input logic clk
+);
+
+  logic        tvalid;
+  logic        tready;
+  logic [15:0] tdata;
+  logic        tlast;
+
+endinterface
