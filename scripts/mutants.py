@@ -27,6 +27,13 @@ BLOCKS = {
         "seed": "enamel-fe-mutants",
         "prefix": "F",
     },
+    "bf": {
+        "table": "dv/bf/mutants/mutants.tsv",
+        "rtl": "rtl/bf",
+        "units": ["in", "line", "steer", "engine", "out", "meter", "control"],
+        "seed": "enamel-bf-mutants",
+        "prefix": "B",
+    },
 }
 TABLE = BLOCKS["harq"]["table"]
 UNITS = BLOCKS["harq"]["units"]
@@ -164,6 +171,13 @@ DEFAULT_TEST_OF_UNIT = {
     "fe/sync": "fe:random_bursts",
     "fe/resamp": "fe:burst_ap4",
     "fe/out": "fe:burst_ap4",
+    "bf/in": "bf:br6_framing",
+    "bf/line": "bf:steered",
+    "bf/steer": "bf:steered",
+    "bf/engine": "bf:steered",
+    "bf/out": "bf:stall_drop",
+    "bf/meter": "bf:br7_meter",
+    "bf/control": "bf:refused_writes",
     "viterbi": "decoder:dec_noisy_mixed",
     "list": "decoder:dec_noisy_mixed",
     "transmit": "top:tx_loopback",
@@ -175,11 +189,13 @@ LISTS = {
     "decoder": ("dv/tests/decoder.list", "dv/unit/decoder/tb_decoder.f", "tb_decoder"),
     "fe": ("dv/fe/tests/top.list", "dv/fe/tb/enm_fe_tb.f", "enm_fe_tb_top"),
     "fesync": ("dv/fe/unit/sync/sync.list", "dv/fe/unit/sync/tb_sync.f", "tb_sync"),
+    "bf": ("dv/bf/tests/top.list", "dv/bf/tb/enm_bf_tb.f", "enm_bf_tb_top"),
 }
 
 # lists whose tests take their inputs from the reference model first
 PREPARE = {
     "fe": "{python} dv/fe/tests/fe_gen.py {{name}} {{seed}} --folder {{folder}}",
+    "bf": "{python} dv/bf/tests/bf_gen.py {{name}} {{seed}} --folder {{folder}}",
 }
 VECTORS = {
     "fesync": "dv/fe/unit/sync/sync_vectors.py",
@@ -190,6 +206,8 @@ DECODER_C_FILES = ["dv/model/enm_ref_decoder.c", "dv/model/enm_ref_dpi.c"]
 
 
 def test_for(unit, path):
+    if path.startswith("rtl/bf/"):
+        return TEST_OF_FILE.get(path) or DEFAULT_TEST_OF_UNIT.get("bf/" + unit, "bf:steered")
     if path.startswith("rtl/fe/"):
         return TEST_OF_FILE.get(path) or DEFAULT_TEST_OF_UNIT.get("fe/" + unit, "fe:burst_a0")
     return TEST_OF_FILE.get(path) or DEFAULT_TEST_OF_UNIT.get(unit, "top:random_clean")

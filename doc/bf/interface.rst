@@ -241,7 +241,8 @@ Registers
 
 The registers are 32 bits wide at word addresses. An access completes in its
 first access cycle (``pready`` high), except a read of STEER, which completes
-in its third access cycle, with ``pready`` low in the first two. ``pstrb`` is
+in its third access cycle, with ``pready`` low in the first two. An unaligned
+address in the STEER range is refused in the first access cycle. ``pstrb`` is
 honoured per byte on writable registers, and a value is checked after the
 strobes are applied, so a write with no strobe set to a writable register
 changes nothing and succeeds, also where the value or a pending commit would
@@ -424,8 +425,9 @@ products of a beam is exact (40 bits). The beam sample is
 
    y = \operatorname{sat}_{16}\left( \lfloor (s + 2^{14}) / 2^{15} \right\rfloor)
 
-and a sample that saturates is clipped. CLIPS counts a clipped sample of an
-enabled beam, whether its group is output or dropped.
+and a sample that saturates is clipped. CLIPS counts a clipped sample of a
+beam enabled in the mask that its pass captured, whether its group is output
+or dropped.
 
 Meter. A window of :math:`2^k` passes sums, for every channel, the square of
 the channel's sample in each pass's own frame and, for every beam, enabled or
@@ -481,8 +483,9 @@ IRQ_STATUS AND IRQ_ENABLE as a read in the same cycle returns them.
    * - latch (METER_READY)
      - :math:`P + 526` of the window's last pass
 
-The mark is set by the same events, from cycle :math:`e + 1`, and by setting
-ENABLE, from cycle :math:`w + 1`.
+The overrun, framing error, dropped group and swap events also set the mark,
+from cycle :math:`e + 1`, and so does setting ENABLE, from cycle
+:math:`w + 1`. A clip and a latch do not set it.
 
 A clear acts in the cycle after its access phase, like every write, and meets
 an event of the same counter or cause as follows.
