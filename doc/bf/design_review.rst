@@ -100,7 +100,9 @@ test-bf``), and every test of that list runs the bound checkers
        budget and the independent-signal figure beside it.
      - ``scripts/bf_rounding.py``: steered -77.0 dB tap and -78.1 dB output
        rounding, independent with weights 1/16 -64.8 dB and -66.0 dB. The
-       fidelity run of ``make bf-targets``: not yet run at this revision
+       fidelity run of ``make bf-targets``: worst -70.4 dB over 1,000
+       steerings on the signal (limit -60 dB), -61.4 dB for independent
+       signals with weights of 1/16
    * - BR-9
      - A real delay placed on the 1/256-sample grid is off by up to 1/512
        sample, about -54 dB averaged over the band, so a target drawn on
@@ -108,7 +110,7 @@ test-bf``), and every test of that list runs the bound checkers
      - medium
      - The target's delays are on the register grid, and the grid's own
        error and its negligible effect on the beam pattern are stated.
-     - fidelity run of ``make bf-targets``: not yet run at this revision
+     - fidelity run of ``make bf-targets``, with every delay on the grid
    * - BR-10
      - The plan quoted -88 dB for a fifth-order polynomial, whose worst
        fraction gives -79 to -84 dB. With one tap at a time on a multiplier
@@ -128,10 +130,9 @@ test-bf``), and every test of that list runs the bound checkers
        the bound checkers against the RTL failed on exactly this at
        power-up.
      - low
-     - The checker holds valid low from the second reset cycle on. The
-       specification should say the same, or the output unit must gate
-       valid with ``rst_n`` as the block does for ``s_arr_tready`` and
-       ``pready``.
+     - The output unit gates valid with ``rst_n``, as the block does for
+       ``s_arr_tready`` and ``pready``, so valid is low in every cycle of
+       reset.
      - ``reset_group``; the top checker's reset rule in every test
    * - BR-12
      - A swap may fall in :math:`P + 512`, while beams 6 and 7 of the pass
@@ -144,7 +145,8 @@ test-bf``), and every test of that list runs the bound checkers
      - medium
      - Every use of the mask for a pass's beams takes the mask carried on
        the pass interface, captured at the take and held to the end of the
-       pass. CLIPS counts enabled beams of that mask.
+       pass. The interface specification states that CLIPS counts the beams
+       enabled in that mask.
      - group rules of both checkers against the mask taken at the pass
        start, in every test. A directed swap in exactly :math:`P + 512` with
        a mask change: not yet covered
@@ -154,8 +156,7 @@ test-bf``), and every test of that list runs the bound checkers
        (0x400 to 0x5FF) is a STEER read, which waits, or an unaligned
        access, which completes at once with ``pslverr``.
      - low
-     - The checker treats only aligned addresses 0x400 to 0x5FC as STEER
-       reads and requires every other access to complete in its first
-       cycle. The specification should state it.
-     - top checker's wait-state rule in every test; an unaligned read in the
-       steering range: not yet covered
+     - The interface specification states that an unaligned address in the
+       STEER range is refused in the first access cycle.
+     - ``refused_writes`` (a write and a read at 0x402); the top checker's
+       wait-state rule in every test
