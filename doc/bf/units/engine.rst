@@ -4,8 +4,7 @@ Filter-and-sum engine
 The engine (``enm_bf_engine``) runs one pass for each frame taken from the
 delay line. A pass reads, for every beam, channel and group of four taps, four
 consecutive samples of the channel and one 64-bit tap word, multiplies them in
-four 16 x 16 multipliers and accumulates the 256 products of each beam
-exactly. Each beam sum is rounded and saturated to 16 bits as defined in the
+four lanes and accumulates the 256 products of each beam exactly. Each beam sum is rounded and saturated to 16 bits as defined in the
 interface specification, section "Arithmetic", and handed to the output FIFO
 and the meter in a fixed cycle. A pass takes 512 issue cycles for every beam
 mask, so no timing depends on configuration.
@@ -139,17 +138,19 @@ registers its result at the end of the cycle given.
    * - :math:`t + 3`
      - line lanes arrive, multiplier operand registers load both
    * - :math:`t + 4`
-     - four products of 32 bits
+     - 16 partial products of 8 x 8 bits, four in each lane
    * - :math:`t + 5`
-     - two sums of product pairs, 33 bits
+     - high and low partial products added in pairs of lanes, middle ones
+       within each lane, 17 bits
    * - :math:`t + 6`
-     - group sum, 34 bits
+     - high, middle and low sums of the group, 18, 19 and 18 bits
    * - :math:`t + 7`
-     - low half of the accumulator with its carry
+     - group split into a low part of 20 bits with a 2-bit carry and a top
+       part of 15 bits
    * - :math:`t + 8`
-     - high half of the accumulator
+     - low half of the accumulator with its carry, top part plus its carry
    * - :math:`t + 9`
-     - rounding, :math:`(s + 2^{14}) \gg 15`, 25 bits
+     - high half of the accumulator
    * - :math:`t + 10`
      - saturation and clip flag into the output register
    * - :math:`t + 11`
@@ -160,27 +161,51 @@ sample is valid in :math:`P + 64b + 74`. Valid, first-group and last-group
 flags, the beam index and the beam's mask bit travel with each read, and every
 data register loads only when its stage holds a read.
 
+Multipliers
+-----------
+
+Each lane splits its sample :math:`s` and tap :math:`w` into a signed high
+byte and an unsigned low byte, :math:`s = 2^8 s_h + s_l` and
+:math:`w = 2^8 w_h + w_l`. The lane forms the four 8 x 8 products
+:math:`s_h w_h`, :math:`s_h w_l`, :math:`s_l w_h` and :math:`s_l w_l`, each
+16 bits wide, and registers them. The product is never formed whole. The
+following two stages add the partial products of the same weight over the four
+lanes: the high sum (:math:`2^{16}`), the middle sum (:math:`2^8`) and the low
+sum (unsigned). Synthesis builds the final add of a multiplier as a ripple
+adder, and a 16 x 16 or 16 x 8 product with its 32-bit or 24-bit final add does
+not meet the clock in the slow corner. Every carry-propagate add of the
+datapath is therefore at most 22 bits wide.
+
 Accumulator
 -----------
 
-The 40-bit accumulator is split into a low and a high half of 20 bits. The low
-half adds the low 20 bits of the group sum and registers its carry. The high
-half adds the sign-extended upper bits of the same group sum and that carry
-one cycle later. The first group of a beam loads each half instead of adding
-to it. Because the next beam's first group enters the low half while the high
-half finishes the previous beam, the low half of a beam's last group is held
-in a separate register for the rounding stage. Every add of the datapath is a
-single carry-propagate add of at most 40 bits per cycle.
+The 40-bit accumulator is split into a low and a high half of 20 bits, and
+the group sum is split at the same bit. The low part of the group adds the low
+sum, the middle sum's bits 11 to 0 shifted by 8 and the high sum's bits 3 to 0
+shifted by 16, which gives 20 bits and a carry of at most 2. The top part adds
+the sign-extended remaining bits of the middle and high sums and, one cycle
+later, that carry.
+
+The low half of the accumulator adds the low part of the group and registers
+its carry. The high half adds the top part and that carry one cycle later. The
+first group of a beam loads each half instead of adding to it, the low half
+with the rounding bias :math:`2^{14}` and the high half with zero. Because the
+next beam's first group enters the low half while the high half finishes the
+previous beam, the low half of a beam's last group is held in a separate
+register for the saturation stage.
 
 The sum of 256 products is exact: a product is at most :math:`2^{30}` in
-magnitude and the beam sum at most :math:`2^{38}`.
+magnitude and the beam sum at most :math:`2^{38}`, so the bias never
+overflows the accumulator.
 
 Output
 ------
 
-The rounded value :math:`r` fits 16 bits when its bits 24 to 15 are all equal.
-Otherwise the sample saturates to 32,767 or -32,768 by the sign of :math:`r`,
-and ``beam.clip`` is high. ``beam.valid``, ``beam.beam``, ``beam.sample`` and
+The accumulator holds :math:`s + 2^{14}`, so the rounded value
+:math:`r = (s + 2^{14}) \gg 15` is its bits 39 to 15 and needs no add. It fits
+16 bits when the accumulator's bits 39 to 30 are all equal. Otherwise the
+sample saturates to 32,767 or -32,768 by the sign of :math:`r`, and
+``beam.clip`` is high. ``beam.valid``, ``beam.beam``, ``beam.sample`` and
 ``beam.clip`` come from the output register for every beam, enabled or not.
 ``ctrl.ev_clip`` is high with ``beam.valid`` when the sample clipped and its
 beam is enabled in the mask captured by its pass.

@@ -13,24 +13,31 @@ module enm_bf_engine
   localparam int unsigned IssueW = TapAddrW;
   localparam int unsigned PairSelW = IssueW - TapGroupW;
   localparam int unsigned OffsetW = FillW;
-  localparam int unsigned PairSumW = ProductW + 1;
-  localparam int unsigned GroupSumW = ProductW + 2;
+  localparam int unsigned HalfW = SampleW / 2;
+  localparam int unsigned PartialW = 2 * HalfW;
+  localparam int unsigned LanePairs = Lanes / 2;
+  localparam int unsigned PartialPairW = PartialW + 1;
+  localparam int unsigned OuterSumW = PartialW + 2;
+  localparam int unsigned MiddleSumW = PartialW + 3;
   localparam int unsigned AccLowW = AccW / 2;
   localparam int unsigned AccHighW = AccW - AccLowW;
-  localparam int unsigned GroupHighW = GroupSumW - AccLowW;
-  localparam int unsigned RoundW = AccW - OutShift;
-  localparam logic signed [AccW-1:0] RoundBias = AccW'(2 ** (OutShift - 1));
+  localparam int unsigned GroupCarryW = 2;
+  localparam int unsigned MiddleSplitW = AccLowW - HalfW;
+  localparam int unsigned HighSplitW = AccLowW - PartialW;
+  localparam int unsigned GroupTopW = OuterSumW - HighSplitW + 1;
+  localparam int unsigned GroupHighW = GroupTopW + 1;
+  localparam logic [AccLowW-1:0] RoundBias = AccLowW'(2 ** (OutShift - 1));
 
   // pipeline stages, counted in cycles after the issue cycle
   localparam int unsigned TapStage = TapRdLatency;
   localparam int unsigned LineStage = LineRdLatency;
   localparam int unsigned MulStage = LineStage + 1;
   localparam int unsigned PairStage = MulStage + 1;
-  localparam int unsigned GroupStage = PairStage + 1;
+  localparam int unsigned SumStage = PairStage + 1;
+  localparam int unsigned GroupStage = SumStage + 1;
   localparam int unsigned AccLowStage = GroupStage + 1;
   localparam int unsigned AccHighStage = AccLowStage + 1;
-  localparam int unsigned RoundStage = AccHighStage + 1;
-  localparam int unsigned SatStage = RoundStage + 1;
+  localparam int unsigned SatStage = AccHighStage + 1;
 
   // pass start and capture
   logic take;
@@ -165,54 +172,107 @@ module enm_bf_engine
     end
   end
 
-  // multipliers
-  logic signed [ProductW-1:0] product_q[Lanes];
+  // multipliers: four 8 x 8 partial products per lane
+  logic signed [PartialW-1:0] high_high_q[Lanes];
+  logic signed [PartialW-1:0] high_low_q[Lanes];
+  logic signed [PartialW-1:0] low_high_q[Lanes];
+  logic [PartialW-1:0] low_low_q[Lanes];
 
   always_ff @(posedge clk) begin
     if (valid_q[MulStage]) begin
       for (int unsigned k = 0; k < Lanes; k++) begin
-        product_q[k] <= sample_op_q[k] * tap_op_q[k];
+        high_high_q[k] <= $signed(
+            sample_op_q[k][SampleW-1-:HalfW]
+        ) * $signed(
+            tap_op_q[k][TapW-1-:HalfW]
+        );
+        high_low_q[k] <= $signed(
+            sample_op_q[k][SampleW-1-:HalfW]
+        ) * $signed(
+            {1'b0, tap_op_q[k][HalfW-1:0]}
+        );
+        low_high_q[k] <= $signed(
+            {1'b0, sample_op_q[k][HalfW-1:0]}
+        ) * $signed(
+            tap_op_q[k][TapW-1-:HalfW]
+        );
+        low_low_q[k] <= sample_op_q[k][HalfW-1:0] * tap_op_q[k][HalfW-1:0];
       end
     end
   end
 
-  // product sum
-  logic signed [ PairSumW-1:0] pair_low_q;
-  logic signed [ PairSumW-1:0] pair_high_q;
-  logic signed [GroupSumW-1:0] group_q;
+  // partial product sums by weight: high (2^16), middle (2^8) and low (1)
+  logic signed [PartialPairW-1:0] high_pair_q[LanePairs];
+  logic [PartialPairW-1:0] low_pair_q[LanePairs];
+  logic signed [PartialPairW-1:0] middle_lane_q[Lanes];
+  logic signed [OuterSumW-1:0] high_sum_q;
+  logic [OuterSumW-1:0] low_sum_q;
+  logic signed [MiddleSumW-1:0] middle_sum_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[PairStage]) begin
-      pair_low_q  <= PairSumW'(product_q[0]) + PairSumW'(product_q[1]);
-      pair_high_q <= PairSumW'(product_q[2]) + PairSumW'(product_q[3]);
+      for (int unsigned p = 0; p < LanePairs; p++) begin
+        high_pair_q[p] <= PartialPairW'(high_high_q[2*p]) + PartialPairW'(high_high_q[2*p+1]);
+        low_pair_q[p]  <= PartialPairW'(low_low_q[2*p]) + PartialPairW'(low_low_q[2*p+1]);
+      end
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        middle_lane_q[k] <= PartialPairW'(high_low_q[k]) + PartialPairW'(low_high_q[k]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (valid_q[SumStage]) begin
+      high_sum_q <= OuterSumW'(high_pair_q[0]) + OuterSumW'(high_pair_q[1]);
+      low_sum_q <= OuterSumW'(low_pair_q[0]) + OuterSumW'(low_pair_q[1]);
+      middle_sum_q <= MiddleSumW'(middle_lane_q[0]) + MiddleSumW'(middle_lane_q[1]) +
+          MiddleSumW'(middle_lane_q[2]) + MiddleSumW'(middle_lane_q[3]);
+    end
+  end
+
+  // The group sum is split at the accumulator's halves and never formed whole. The
+  // low 20 bits of the three sums can carry 2 into the top part, which takes the
+  // carry one cycle later.
+  logic [AccLowW+GroupCarryW-1:0] group_low_sum;
+  logic [AccLowW-1:0] group_low_q;
+  logic [GroupCarryW-1:0] group_carry_q;
+  logic signed [GroupTopW-1:0] group_top_q;
+  logic signed [GroupHighW-1:0] group_high_q;
+
+  assign group_low_sum = (AccLowW + GroupCarryW)'(low_sum_q) +
+      (AccLowW + GroupCarryW)'({middle_sum_q[MiddleSplitW-1:0], {HalfW{1'b0}}}) +
+      (AccLowW + GroupCarryW)'({high_sum_q[HighSplitW-1:0], {PartialW{1'b0}}});
+
+  always_ff @(posedge clk) begin
     if (valid_q[GroupStage]) begin
-      group_q <= GroupSumW'(pair_low_q) + GroupSumW'(pair_high_q);
+      group_low_q <= group_low_sum[AccLowW-1:0];
+      group_carry_q <= group_low_sum[AccLowW+:GroupCarryW];
+      group_top_q <= GroupTopW'($signed(
+          middle_sum_q[MiddleSumW-1:MiddleSplitW]
+      )) + GroupTopW'($signed(
+          high_sum_q[OuterSumW-1:HighSplitW]
+      ));
     end
   end
 
   // Accumulate in two halves with the carry registered between them. The high half
   // adds a group one cycle after the low half, so the low half of a beam's last group
-  // is held for the rounding stage while the next beam starts.
+  // is held for the saturation stage while the next beam starts. The first group loads
+  // the rounding bias into the low half, which leaves the rounding a plain shift.
   logic [AccLowW:0] acc_low_sum;
   logic [AccLowW-1:0] acc_low_q;
   logic [AccLowW-1:0] acc_low_final_q;
   logic carry_q;
-  logic signed [GroupHighW-1:0] group_high_q;
   logic [AccHighW-1:0] acc_high_q;
   logic [AccHighW-1:0] acc_high_base;
 
-  assign acc_low_sum = (first_q[AccLowStage] ? '0 : {1'b0, acc_low_q}) +
-      {1'b0, group_q[AccLowW-1:0]};
+  assign acc_low_sum = {1'b0, first_q[AccLowStage] ? RoundBias : acc_low_q} + {1'b0, group_low_q};
 
   always_ff @(posedge clk) begin
     if (valid_q[AccLowStage]) begin
       acc_low_q <= acc_low_sum[AccLowW-1:0];
       carry_q <= acc_low_sum[AccLowW];
-      group_high_q <= group_q[GroupSumW-1:AccLowW];
+      group_high_q <= GroupHighW'(group_top_q) + GroupHighW'($signed({1'b0, group_carry_q}));
     end
   end
 
@@ -230,26 +290,17 @@ module enm_bf_engine
     end
   end
 
-  // rounding
-  logic signed [  AccW-1:0] beam_sum;
-  logic signed [RoundW-1:0] round_q;
-
-  assign beam_sum = {acc_high_q, acc_low_final_q};
-
-  always_ff @(posedge clk) begin
-    if (valid_q[RoundStage] && last_q[RoundStage]) begin
-      round_q <= RoundW'((beam_sum + RoundBias) >>> OutShift);
-    end
-  end
-
   // saturation into the output register
+  logic signed [AccW-1:0] beam_sum;
   logic round_fits;
   logic beam_done;
   logic [SampleW-1:0] saturated;
 
-  assign round_fits = (round_q[RoundW-1:SampleW-1] == '0) || (round_q[RoundW-1:SampleW-1] == '1);
-  assign saturated = round_fits ? round_q[SampleW-1:0] :
-      {round_q[RoundW-1], {(SampleW - 1) {!round_q[RoundW-1]}}};
+  assign beam_sum = {acc_high_q, acc_low_final_q};
+  assign round_fits = (beam_sum[AccW-1:OutShift+SampleW-1] == '0) ||
+      (beam_sum[AccW-1:OutShift+SampleW-1] == '1);
+  assign saturated = round_fits ? beam_sum[OutShift+:SampleW] :
+      {beam_sum[AccW-1], {(SampleW - 1) {!beam_sum[AccW-1]}}};
   assign beam_done = valid_q[SatStage] && last_q[SatStage];
 
   always_ff @(posedge clk) begin
