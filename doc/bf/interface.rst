@@ -253,6 +253,9 @@ An access to an unmapped or unaligned address, a write to a read-only
 register, or a refused write completes with ``pslverr`` high and changes
 nothing. Bits outside a register's fields read zero and are ignored on write.
 ``pprot`` is ignored. A write takes effect in the cycle after its access phase.
+The block decodes an access in its setup phase, so ``paddr``, ``pwrite``,
+``pwdata`` and ``pstrb`` must stay stable from the setup phase to the end of
+the access, as APB4 requires.
 
 .. list-table:: Register map
    :header-rows: 1

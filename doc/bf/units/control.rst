@@ -32,8 +32,9 @@ and the meter result select of ``enm_bf_ctrl_if``.
 Register block
 --------------
 
-Every access is decoded in its access phase. The unit checks a write after
-its strobes are merged with the current value, so the range checks of
+Every access is decoded in its setup phase, because ``paddr``, ``pwrite``,
+``pwdata`` and ``pstrb`` hold from the setup phase to the end of the access.
+The unit checks a write after its strobes are merged with the current value, so the range checks of
 BEAM_MASK and METER_WINDOW see the value that would be stored. A write with no
 strobe set is never refused and changes nothing. A STEER write is refused
 unless all four strobes are set, because an entry is written whole. On COMMIT,
@@ -73,14 +74,54 @@ cycle late.
 
 A read of METER_CHAN or METER_BEAM drives ``meter_sel`` from the word address
 (channel :math:`c` as :math:`c`, beam :math:`b` as :math:`16 + b`) and returns
-``meter_value`` in the same cycle. ``meter_sel`` is zero outside that address
-range.
+``meter_value`` of its access cycle. ``meter_sel`` is registered in the setup
+phase, so it holds the select of the access from its first access cycle, and
+it is zero for an address outside that range.
 
 Access timing
 -------------
 
 Every access except a STEER read completes in its first access cycle, with
 ``pready`` high. A write takes effect in the next cycle.
+
+The APB response is timed from the port, so the decode is registered at the
+end of the setup phase and the access phase adds only a short path. The
+registers below are loaded in every setup phase and used in the access phase
+that follows.
+
+.. list-table:: Setup phase decode
+   :header-rows: 1
+
+   * - Register
+     - Content
+   * - ``error_q``
+     - unmapped or unaligned address, or a write to a read-only register or
+       with a value out of range
+   * - ``refuse_pending_q``
+     - a strobed write to STEER, BEAM_MASK or CHAN_MASK, or a COMMIT write
+       with bit 0 set, refused if a commit is pending
+   * - ``refuse_unbanked_q``
+     - a CTRL write that sets ENABLE from clear, refused if ``bank_valid`` is
+       low
+   * - ``fixed_value_q``
+     - the read value of VERSION, CTRL, COMMIT, BEAM_MASK, CHAN_MASK,
+       METER_WINDOW, IRQ_ENABLE and COUNTER_CLEAR
+   * - ``read_*_q``
+     - the selects of the values read live in the access phase: STATUS,
+       METER_SEQ, IRQ_STATUS, the counters and the meter results
+   * - ``new_value_q``
+     - the strobed write value
+   * - ``hit_*_q``, ``steer_*_q``, ``steer_pair_q``, ``counter_idx_q``,
+       ``meter_sel_q``
+     - the register hit, the STEER read or write and its pair, the counter
+       index and the meter select
+
+The values held in ``fixed_value_q`` and merged into ``new_value_q`` change
+only by an access, so they cannot change between the setup phase and the
+access phase. The pending commit, ``bank_valid`` and the live values can, so
+they are taken in the access phase. ``pslverr`` is the access phase and
+``error_q`` or a refusal whose condition holds in that cycle, and ``prdata`` is
+a select among registers.
 
 .. list-table:: STEER read, first access cycle :math:`a`
    :header-rows: 1
@@ -98,9 +139,9 @@ Every access except a STEER read completes in its first access cycle, with
      - ``pready`` high, ``prdata`` is ``tbl_rdata``
      - ``tbl_rd_valid`` high with the entry
 
-``tbl_rd`` is decoded from the APB inputs in the first access cycle of an
-aligned STEER read, so the request reaches the steering unit without a
-register stage. A STEER write registers its pair index and entry and raises
+``tbl_rd`` is high in the first access cycle of an aligned STEER read, from
+the setup decode and the access phase, so the request reaches the steering
+unit without a further register stage. A STEER write registers its pair index and entry and raises
 ``tbl_wr`` for one cycle after the access phase. ``tbl_addr`` carries the read
 address in the cycle of ``tbl_rd`` and the registered write address otherwise.
 The two requests never meet, because an APB access takes at least two cycles.
@@ -161,5 +202,8 @@ causes, and holds ``pready`` low. A flag registered from ``psel`` and not
 An access phase without it, whether its setup phase fell in reset or it was
 waiting in a STEER read when reset came, completes in the first cycle after
 reset with ``pslverr`` low and ``prdata`` zero. It writes nothing, raises no
-pulse and makes no table request. The two wait-state flags of a STEER read are
-cleared by reset as well.
+pulse and makes no table request. The two wait-state flags of a STEER read and
+the flags of the setup phase decode are cleared by reset as well. The decoded
+values, the pair and counter index and ``meter_sel`` are not cleared, because
+they are loaded in every setup phase and used only in the access phase after
+it.

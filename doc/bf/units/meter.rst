@@ -35,10 +35,12 @@ channel (16 x 16 bits). The frame written last before a take is the pass's
 frame. A frame that is written and never taken is overwritten by the next
 one, and the next frame is always written complete before its take.
 
-One squarer serves channels and beams. It is registered on its input and its
-output, and its square (31 bits) is added into one of 24 sums of 47 bits
-(index 0 to 15 for channels, 16 to 23 for beams) by one adder in the cycle
-after. Channel :math:`c` of the taken frame enters the squarer in
+One squarer serves channels and beams. It is registered on its input, forms
+the products of the sample with its low byte (zero-extended) and with its
+high byte (signed) in the next cycle, and registers their sum as the square
+(31 bits) in the cycle after. The square is added into one of 24 sums of 47
+bits (index 0 to 15 for channels, 16 to 23 for beams) by one adder in the
+following cycle. Channel :math:`c` of the taken frame enters the squarer in
 :math:`P + 1 + c` and beam :math:`b` in :math:`P + 64b + 74`, the cycle of its
 ``beam.valid``. Every beam sample is counted, enabled or not and dropped or
 not.
@@ -52,18 +54,20 @@ not.
      - take, clear of the sums at a window's first pass
    * - :math:`P + 1` to :math:`P + 16`
      - channels 0 to 15 into the squarer
-   * - :math:`P + 3` to :math:`P + 18`
+   * - :math:`P + 4` to :math:`P + 19`
      - channel sums updated
    * - :math:`P + 64b + 74`
      - beam :math:`b` into the squarer
-   * - :math:`P + 64b + 76`
-     - beam :math:`b` sum updated, the last in :math:`P + 524`
+   * - :math:`P + 64b + 77`
+     - beam :math:`b` sum updated, the last in :math:`P + 525`
    * - :math:`P + 526`
      - latch, when the pass is its window's last
 
 The squarer is free for the channels because the next frame is written only
 after the pass ends (from :math:`P + 512`) and the next take comes at
 :math:`P + 528` at the earliest, after the last beam of the pass.
+The last beam sum is updated one cycle before the latch, so the squarer
+cannot take a further pipeline stage without moving the latch.
 
 Window
 ------

@@ -116,9 +116,9 @@ so the multiplier issues in every cycle from :math:`c + 8` to
      - entry 0 loaded into the pair registers
    * - :math:`c + 8 + 112 k`
      - first issue of pair :math:`k`, and the fetch of entry :math:`k + 1`
-   * - :math:`c + 110 + 112 k + 4 g`
+   * - :math:`c + 111 + 112 k + 4 g`
      - word :math:`g` of pair :math:`k` written
-   * - :math:`c + 14346`
+   * - :math:`c + 14347`
      - last tap word written
    * - :math:`c + 14400`
      - generation done
@@ -136,8 +136,10 @@ weight round, which makes every tap of the pair zero.
 Multiplier pipeline
 -------------------
 
-The multiplier is 24 x 16 bits signed, with registered inputs and a
-registered product. The first operand is the coefficient :math:`C_{j,6}` in
+The multiplier is 24 x 16 bits signed, with registered inputs. To meet the
+clock it is split on the second operand into two partial products of 24 x 8
+bits, which are registered and then summed into a registered product. The
+first operand is the coefficient :math:`C_{j,6}` in
 round 0 and the tap's running value :math:`a` after that. The second operand
 is :math:`f` (zero-extended) in the Horner rounds and :math:`w` in the
 weight round.
@@ -151,16 +153,21 @@ weight round.
    * - issue
      - :math:`t`
      - operands selected and registered, with the offset of the round
-   * - multiply
+   * - partial products
      - :math:`t + 1`
-     - 40-bit product registered
-   * - round
+     - the first operand times the low byte (zero-extended) and times the
+       high byte (signed) of the second, both registered
+   * - multiply
      - :math:`t + 2`
+     - high product shifted left by 8 plus low product, 40-bit product
+       registered
+   * - round
+     - :math:`t + 3`
      - product plus offset (41 bits), :math:`a` (bits 31:8) and the
        saturated tap (bits 40:22) registered
    * - loop
-     - :math:`t + 4` to :math:`t + 16`
-     - :math:`a` passes 13 registers and is taken by the issue of the next
+     - :math:`t + 5` to :math:`t + 16`
+     - :math:`a` passes 12 registers and is taken by the issue of the next
        round of the same tap in :math:`t + 16`
 
 The offset of a Horner round is :math:`256 C_{j,p} + 128`, so one adder

@@ -43,14 +43,14 @@ module enm_bf_control
   logic steer_wait_q;
   logic steer_done_q;
 
-  // access decode
+  // setup phase decode
   logic setup_q;
-  logic access;
-  logic wr_access;
+  logic setup;
   logic aligned;
   logic [31:0] byte_mask;
+  logic [31:0] fixed_value;
   logic [FieldW-1:0] new_value;
-  logic pending;
+  logic commit_request;
 
   logic in_steer;
   logic [PairW-1:0] steer_pair;
@@ -60,11 +60,14 @@ module enm_bf_control
 
   logic mapped;
   logic read_only;
-  logic illegal;
-  logic write_ok;
-  logic [31:0] read_value;
-  logic steer_read;
-  logic steer_done;
+  logic read_meter;
+  logic read_counter;
+  logic read_status;
+  logic read_seq;
+  logic read_irq_status;
+  logic illegal_value;
+  logic refuse_pending;
+  logic refuse_unbanked;
 
   logic hit_ctrl;
   logic hit_commit;
@@ -75,7 +78,41 @@ module enm_bf_control
   logic hit_irq_enable;
   logic hit_clear;
 
-  logic commit_request;
+  // decode held for the access phase
+  logic error_q;
+  logic refuse_pending_q;
+  logic refuse_unbanked_q;
+  logic steer_read_q;
+  logic steer_write_q;
+  logic read_meter_q;
+  logic read_counter_q;
+  logic read_status_q;
+  logic read_seq_q;
+  logic read_irq_status_q;
+  logic hit_ctrl_q;
+  logic hit_commit_q;
+  logic hit_beam_mask_q;
+  logic hit_chan_mask_q;
+  logic hit_meter_window_q;
+  logic hit_irq_status_q;
+  logic hit_irq_enable_q;
+  logic hit_clear_q;
+  logic [31:0] fixed_value_q;
+  logic [FieldW-1:0] new_value_q;
+  logic [PairW-1:0] steer_pair_q;
+  logic [CounterIdxW-1:0] counter_idx_q;
+  logic [MeterSelW-1:0] meter_sel_q;
+
+  // access phase
+  logic access;
+  logic wr_access;
+  logic pending;
+  logic refused;
+  logic write_ok;
+  logic steer_read;
+  logic steer_done;
+  logic [31:0] live_value;
+
   logic unused_prot;
   logic [NumIrqs-1:0] events;
   logic [NumIrqs-1:0] irq_status_d;
@@ -94,16 +131,12 @@ module enm_bf_control
     end
   end
 
-  assign access = psel && penable && rst_n && setup_q;
-  assign wr_access = access && pwrite;
+  assign setup   = psel && !penable;
   assign aligned = (paddr[1:0] == 2'b00);
 
   for (genvar b = 0; b < 4; b++) begin : g_mask
     assign byte_mask[8*b+:8] = {8{pstrb[b]}};
   end
-
-  // the commit pulse cycle counts as pending, whatever the steering unit shows
-  assign pending = ctrl.commit_pending || commit_q;
 
   // address ranges
   assign in_steer = (paddr >= RegSteerBase) && (paddr < RegSteerBase + ApbAddrW'(4 * Pairs));
@@ -125,79 +158,152 @@ module enm_bf_control
   assign hit_irq_enable = (paddr == RegIrqEnable);
   assign hit_clear = (paddr == RegCounterClear);
 
-  // channel results 0 to 15, then beams 16 to 23, straight from the word address
-  assign ctrl.meter_sel = in_meter ? MeterSelW'((paddr - RegMeterChanBase) >> 2) : '0;
-
-  // current value of the addressed register
+  // Registers written only by an access keep their value from the setup phase to the access
+  // phase, so they are read in the setup phase. The others are selected there and read live.
   always_comb begin
-    read_value = '0;
+    fixed_value = '0;
     mapped = aligned;
     read_only = 1'b0;
+    read_meter = 1'b0;
+    read_counter = 1'b0;
+    read_status = 1'b0;
+    read_seq = 1'b0;
+    read_irq_status = 1'b0;
     if (in_steer) begin
-      read_value = '0;
+      fixed_value = '0;
     end else if (in_meter) begin
-      read_value = 32'(ctrl.meter_value);
+      read_meter = 1'b1;
       read_only  = 1'b1;
     end else if (in_counters) begin
-      read_value = 32'(counter_q[counter_idx]);
-      read_only  = 1'b1;
+      read_counter = 1'b1;
+      read_only = 1'b1;
     end else begin
       unique case (paddr)
         RegVersion: begin
-          read_value = VersionValue;
-          read_only  = 1'b1;
+          fixed_value = VersionValue;
+          read_only   = 1'b1;
         end
-        RegCtrl: read_value = 32'(enable_q);
-        RegCommit: read_value = '0;
+        RegCtrl: fixed_value = 32'(enable_q);
+        RegCommit: fixed_value = '0;
         RegStatus: begin
-          read_value = 32'({!enable_q && ctrl.engine_busy, ctrl.bank_valid, pending});
-          read_only  = 1'b1;
+          read_status = 1'b1;
+          read_only   = 1'b1;
         end
-        RegBeamMask: read_value = 32'(beam_mask_q);
-        RegChanMask: read_value = 32'(chan_mask_q);
-        RegMeterWindow: read_value = 32'(meter_k_q);
+        RegBeamMask: fixed_value = 32'(beam_mask_q);
+        RegChanMask: fixed_value = 32'(chan_mask_q);
+        RegMeterWindow: fixed_value = 32'(meter_k_q);
         RegMeterSeq: begin
-          read_value = 32'(ctrl.meter_seq);
-          read_only  = 1'b1;
+          read_seq  = 1'b1;
+          read_only = 1'b1;
         end
-        RegIrqStatus: read_value = 32'(irq_status_q);
-        RegIrqEnable: read_value = 32'(irq_enable_q);
-        RegCounterClear: read_value = '0;
+        RegIrqStatus: read_irq_status = 1'b1;
+        RegIrqEnable: fixed_value = 32'(irq_enable_q);
+        RegCounterClear: fixed_value = '0;
         default: mapped = 1'b0;
       endcase
     end
   end
 
   // strobed write value of the widest writable field, checked before it is taken
-  assign new_value = FieldW'((read_value & ~byte_mask) | (pwdata & byte_mask));
+  assign new_value = FieldW'((fixed_value & ~byte_mask) | (pwdata & byte_mask));
   assign commit_request = pwdata[0] && pstrb[0];
 
-  // a write with no strobe set changes nothing, so it is never refused
+  // A write with no strobe set changes nothing, so it is never refused. The refusals that
+  // depend on a pending commit or on bank_valid are settled in the access phase.
   always_comb begin
-    illegal = 1'b0;
+    illegal_value   = 1'b0;
+    refuse_pending  = 1'b0;
+    refuse_unbanked = 1'b0;
     if (pstrb == 4'b0000) begin
-      illegal = 1'b0;
+      illegal_value = 1'b0;
     end else if (in_steer) begin
-      illegal = pending || (pstrb != 4'b1111) || (pwdata[DelayW-1:0] > DelayW'(DelayMax));
+      illegal_value  = (pstrb != 4'b1111) || (pwdata[DelayW-1:0] > DelayW'(DelayMax));
+      refuse_pending = 1'b1;
     end else if (hit_ctrl) begin
-      illegal = new_value[0] && !enable_q && !ctrl.bank_valid;
+      refuse_unbanked = new_value[0] && !enable_q;
     end else if (hit_commit) begin
-      illegal = commit_request && pending;
+      refuse_pending = commit_request;
     end else if (hit_beam_mask) begin
-      illegal = pending || (new_value[Beams-1:0] == '0);
+      illegal_value  = (new_value[Beams-1:0] == '0);
+      refuse_pending = 1'b1;
     end else if (hit_chan_mask) begin
-      illegal = pending;
+      refuse_pending = 1'b1;
     end else if (hit_meter_window) begin
-      illegal = (new_value[MeterKW-1:0] < MeterKW'(MeterKMin)) ||
+      illegal_value = (new_value[MeterKW-1:0] < MeterKW'(MeterKMin)) ||
           (new_value[MeterKW-1:0] > MeterKW'(MeterKMax));
     end
   end
 
-  assign write_ok   = wr_access && mapped && !read_only && !illegal;
+  // decode registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_q <= 1'b0;
+      refuse_pending_q <= 1'b0;
+      refuse_unbanked_q <= 1'b0;
+      steer_read_q <= 1'b0;
+      steer_write_q <= 1'b0;
+      read_meter_q <= 1'b0;
+      read_counter_q <= 1'b0;
+      read_status_q <= 1'b0;
+      read_seq_q <= 1'b0;
+      read_irq_status_q <= 1'b0;
+      hit_ctrl_q <= 1'b0;
+      hit_commit_q <= 1'b0;
+      hit_beam_mask_q <= 1'b0;
+      hit_chan_mask_q <= 1'b0;
+      hit_meter_window_q <= 1'b0;
+      hit_irq_status_q <= 1'b0;
+      hit_irq_enable_q <= 1'b0;
+      hit_clear_q <= 1'b0;
+    end else if (setup) begin
+      error_q <= !mapped || (pwrite && (read_only || illegal_value));
+      refuse_pending_q <= pwrite && refuse_pending;
+      refuse_unbanked_q <= pwrite && refuse_unbanked;
+      steer_read_q <= !pwrite && in_steer && aligned;
+      steer_write_q <= pwrite && in_steer && (pstrb != 4'b0000);
+      read_meter_q <= !pwrite && mapped && read_meter;
+      read_counter_q <= !pwrite && mapped && read_counter;
+      read_status_q <= !pwrite && mapped && read_status;
+      read_seq_q <= !pwrite && mapped && read_seq;
+      read_irq_status_q <= !pwrite && mapped && read_irq_status;
+      hit_ctrl_q <= hit_ctrl;
+      hit_commit_q <= hit_commit;
+      hit_beam_mask_q <= hit_beam_mask;
+      hit_chan_mask_q <= hit_chan_mask;
+      hit_meter_window_q <= hit_meter_window;
+      hit_irq_status_q <= hit_irq_status;
+      hit_irq_enable_q <= hit_irq_enable;
+      hit_clear_q <= hit_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      fixed_value_q <= (!pwrite && mapped) ? fixed_value : '0;
+      new_value_q   <= new_value;
+      steer_pair_q  <= steer_pair;
+      counter_idx_q <= counter_idx;
+      meter_sel_q   <= in_meter ? MeterSelW'((paddr - RegMeterChanBase) >> 2) : '0;
+    end
+  end
+
+  // channel results 0 to 15, then beams 16 to 23, straight from the word address
+  assign ctrl.meter_sel = meter_sel_q;
+
+  // access phase
+  assign access = psel && penable && rst_n && setup_q;
+  assign wr_access = access && pwrite;
+
+  // the commit pulse cycle counts as pending, whatever the steering unit shows
+  assign pending = ctrl.commit_pending || commit_q;
+
+  assign refused = error_q || (refuse_pending_q && pending) ||
+      (refuse_unbanked_q && !ctrl.bank_valid);
+  assign write_ok = wr_access && !refused;
 
   // A steering table read holds pready low for two cycles and completes with the entry that
   // the steering unit returns in the third access cycle.
-  assign steer_read = access && !pwrite && in_steer && aligned;
+  assign steer_read = access && steer_read_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,14 +319,33 @@ module enm_bf_control
 
   // apb response
   assign pready = rst_n && !steer_read && !steer_wait_q;
-  assign pslverr = access && (!mapped || (pwrite && (read_only || illegal)));
+  assign pslverr = access && refused;
+
+  always_comb begin
+    live_value = fixed_value_q;
+    if (read_meter_q) begin
+      live_value = 32'(ctrl.meter_value);
+    end
+    if (read_counter_q) begin
+      live_value = 32'(counter_q[counter_idx_q]);
+    end
+    if (read_status_q) begin
+      live_value = 32'({!enable_q && ctrl.engine_busy, ctrl.bank_valid, pending});
+    end
+    if (read_seq_q) begin
+      live_value = 32'(ctrl.meter_seq);
+    end
+    if (read_irq_status_q) begin
+      live_value = 32'(irq_status_q);
+    end
+  end
 
   always_comb begin
     prdata = '0;
     if (steer_done && ctrl.tbl_rd_valid) begin
       prdata = ctrl.tbl_rdata;
-    end else if (access && !pwrite && mapped && !in_steer) begin
-      prdata = read_value;
+    end else if (access) begin
+      prdata = live_value;
     end
   end
 
@@ -233,11 +358,11 @@ module enm_bf_control
       meter_k_q <= MeterKReset;
       irq_enable_q <= '0;
     end else if (write_ok) begin
-      if (hit_ctrl) enable_q <= new_value[0];
-      if (hit_beam_mask) beam_mask_q <= new_value[Beams-1:0];
-      if (hit_chan_mask) chan_mask_q <= new_value[Channels-1:0];
-      if (hit_meter_window) meter_k_q <= new_value[MeterKW-1:0];
-      if (hit_irq_enable) irq_enable_q <= new_value[NumIrqs-1:0];
+      if (hit_ctrl_q) enable_q <= new_value_q[0];
+      if (hit_beam_mask_q) beam_mask_q <= new_value_q[Beams-1:0];
+      if (hit_chan_mask_q) chan_mask_q <= new_value_q[Channels-1:0];
+      if (hit_meter_window_q) meter_k_q <= new_value_q[MeterKW-1:0];
+      if (hit_irq_enable_q) irq_enable_q <= new_value_q[NumIrqs-1:0];
     end
   end
 
@@ -248,9 +373,9 @@ module enm_bf_control
       commit_q <= 1'b0;
       tbl_wr_q <= 1'b0;
     end else begin
-      enable_rise_q <= write_ok && hit_ctrl && new_value[0] && !enable_q;
-      commit_q <= write_ok && hit_commit && commit_request;
-      tbl_wr_q <= write_ok && in_steer && (pstrb != 4'b0000);
+      enable_rise_q <= write_ok && hit_ctrl_q && new_value_q[0] && !enable_q;
+      commit_q <= write_ok && hit_commit_q && commit_request;
+      tbl_wr_q <= write_ok && steer_write_q;
     end
   end
 
@@ -259,8 +384,8 @@ module enm_bf_control
     if (!rst_n) begin
       tbl_wr_addr_q <= '0;
       tbl_wdata_q   <= '0;
-    end else if (write_ok && in_steer && (pstrb != 4'b0000)) begin
-      tbl_wr_addr_q <= steer_pair;
+    end else if (write_ok && steer_write_q) begin
+      tbl_wr_addr_q <= steer_pair_q;
       tbl_wdata_q   <= '{weight: pwdata[DelayW+:WeightW], delay: pwdata[DelayW-1:0]};
     end
   end
@@ -273,7 +398,7 @@ module enm_bf_control
   assign events[EvCommitDone] = ctrl.ev_commit_done;
   assign events[EvMeterReady] = ctrl.ev_meter_ready;
 
-  assign counter_clear = (write_ok && hit_clear) ?
+  assign counter_clear = (write_ok && hit_clear_q) ?
       (pwdata[NumCounters-1:0] & byte_mask[NumCounters-1:0]) : '0;
 
   // saturating counters, a clear wins over an event in its cycle
@@ -290,11 +415,11 @@ module enm_bf_control
   // interrupt status, an event wins over a clear in its cycle
   always_comb begin
     irq_status_d = irq_status_q;
-    if (write_ok && hit_irq_status) begin
+    if (write_ok && hit_irq_status_q) begin
       irq_status_d = irq_status_q & ~(pwdata[NumIrqs-1:0] & byte_mask[NumIrqs-1:0]);
     end
     irq_status_d = irq_status_d | events;
-    irq_enable_d = (write_ok && hit_irq_enable) ? new_value[NumIrqs-1:0] : irq_enable_q;
+    irq_enable_d = (write_ok && hit_irq_enable_q) ? new_value_q[NumIrqs-1:0] : irq_enable_q;
   end
 
   always_ff @(posedge clk) begin
@@ -320,7 +445,7 @@ module enm_bf_control
   // a read takes the address in its first access cycle, a write holds its own
   assign ctrl.tbl_wr = tbl_wr_q;
   assign ctrl.tbl_rd = steer_read;
-  assign ctrl.tbl_addr = steer_read ? steer_pair : tbl_wr_addr_q;
+  assign ctrl.tbl_addr = steer_read ? steer_pair_q : tbl_wr_addr_q;
   assign ctrl.tbl_wdata = tbl_wdata_q;
 
 endmodule

@@ -14,6 +14,8 @@ module enm_bf_meter
   localparam int unsigned AgeW = 10;
   localparam int unsigned WindowCountW = MeterKMax + 1;
   localparam int unsigned HeldW = MeterSumW - MeterKMin;
+  localparam int unsigned HalfW = SampleW / 2;
+  localparam int unsigned PartW = SampleW + HalfW + 1;
 
   // frame of the next pass, squared when it is taken
   logic [SampleW-1:0] pending_q[Channels];
@@ -27,6 +29,10 @@ module enm_bf_meter
   logic square_in_valid_q;
   logic [MeterIndexW-1:0] square_in_index_q;
   logic signed [SampleW-1:0] square_in_q;
+  logic part_valid_q;
+  logic [MeterIndexW-1:0] part_index_q;
+  logic signed [PartW-1:0] part_low_q;
+  logic signed [PartW-1:0] part_high_q;
   logic signed [ProductW-1:0] product;
   logic square_valid_q;
   logic [MeterIndexW-1:0] square_index_q;
@@ -104,19 +110,28 @@ module enm_bf_meter
     end
   end
 
-  assign product = square_in_q * square_in_q;
-
+  // the square is formed from the products with the low and high halves of the sample
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      part_valid_q   <= 1'b0;
       square_valid_q <= 1'b0;
     end else begin
-      square_valid_q <= square_in_valid_q;
+      part_valid_q   <= square_in_valid_q;
+      square_valid_q <= part_valid_q;
     end
   end
 
+  always_ff @(posedge clk) begin
+    part_index_q <= square_in_index_q;
+    part_low_q   <= square_in_q * $signed({1'b0, square_in_q[HalfW-1:0]});
+    part_high_q  <= square_in_q * $signed(square_in_q[SampleW-1:HalfW]);
+  end
+
+  assign product = (ProductW'(part_high_q) <<< HalfW) + ProductW'(part_low_q);
+
   // a square is at most 2^30, so the sign bit of the product is always zero
   always_ff @(posedge clk) begin
-    square_index_q <= square_in_index_q;
+    square_index_q <= part_index_q;
     square_q <= product[SquareW-1:0];
   end
 

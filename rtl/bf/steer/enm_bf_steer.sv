@@ -25,9 +25,9 @@ module enm_bf_steer
   localparam int unsigned IssueStart = 8;
   localparam logic [GenCountW-1:0] CountLoad = GenCountW'(IssueStart - 1);
 
-  // the last word leaves the multiplier pipeline four cycles after its issue
-  if (IssueStart + Pairs * PairSteps + 4 > GenCycles) begin : g_budget_check
-    $error("generation of %0d cycles exceeds its budget", IssueStart + Pairs * PairSteps + 4);
+  // the last word leaves the multiplier pipeline five cycles after its issue
+  if (IssueStart + Pairs * PairSteps + 5 > GenCycles) begin : g_budget_check
+    $error("generation of %0d cycles exceeds its budget", IssueStart + Pairs * PairSteps + 5);
   end
 
   // commit and swap

@@ -20,12 +20,14 @@ module enm_bf_steer_mac
   localparam int unsigned OperandW = WeightW;
   localparam int unsigned MulW = CoefW + OperandW;
   localparam int unsigned SumW = MulW + 1;
+  localparam int unsigned HalfW = OperandW / 2;
+  localparam int unsigned PartW = CoefW + HalfW + 1;
   localparam int unsigned ScaledW = SumW - CoefFrac;
   localparam logic [RoundW-1:0] WeightRound = RoundW'(FarrowOrder);
   localparam logic [RoundW-1:0] TopPower = RoundW'(FarrowOrder - 1);
 
-  // the loop holds one value per tap: multiplier input, product and sum registers, then the delay
-  localparam int unsigned LoopDepth = Taps - 3;
+  // the loop holds one value per tap: multiplier input, two product stages, sum, then the delay
+  localparam int unsigned LoopDepth = Taps - 4;
 
   localparam logic signed [SumW-1:0] WeightOffset = SumW'(2 ** (CoefFrac - 1));
   localparam logic signed [SumW-1:0] HornerHalf = SumW'(2 ** (DelayFracW - 1));
@@ -80,13 +82,24 @@ module enm_bf_steer_mac
         {{(SumW - CoefW - DelayFracW) {add_coef[CoefW-1]}}, add_coef, HornerHalf[DelayFracW-1:0]};
   end
 
-  // multiplier output
-  logic signed [MulW-1:0] product;
-  logic signed [SumW-1:0] offset_2;
+  // partial products of the low and high halves of the second operand
+  logic signed [PartW-1:0] part_low;
+  logic signed [PartW-1:0] part_high;
+  logic signed [ SumW-1:0] offset_2;
 
   always_ff @(posedge clk) begin
-    product  <= mul_a * mul_b;
-    offset_2 <= offset_1;
+    part_low  <= mul_a * $signed({1'b0, mul_b[HalfW-1:0]});
+    part_high <= mul_a * $signed(mul_b[OperandW-1:HalfW]);
+    offset_2  <= offset_1;
+  end
+
+  // multiplier output
+  logic signed [MulW-1:0] product;
+  logic signed [SumW-1:0] offset_3;
+
+  always_ff @(posedge clk) begin
+    product  <= (MulW'(part_high) <<< HalfW) + MulW'(part_low);
+    offset_3 <= offset_2;
   end
 
   // round and saturate
@@ -97,7 +110,7 @@ module enm_bf_steer_mac
   // bits below the horner result only carry the rounding
   logic unused_sum;
 
-  assign sum = SumW'(product) + offset_2;
+  assign sum = SumW'(product) + offset_3;
   assign unused_sum = ^sum[DelayFracW-1:0];
 
   always_ff @(posedge clk) begin
@@ -121,25 +134,31 @@ module enm_bf_steer_mac
   logic valid_1;
   logic valid_2;
   logic valid_3;
+  logic valid_4;
   logic weight_1;
   logic weight_2;
   logic weight_3;
+  logic weight_4;
   logic [TapIndexW-1:0] tap_1;
   logic [TapIndexW-1:0] tap_2;
   logic [TapIndexW-1:0] tap_3;
+  logic [TapIndexW-1:0] tap_4;
   logic [PairW-1:0] pair_1;
   logic [PairW-1:0] pair_2;
   logic [PairW-1:0] pair_3;
+  logic [PairW-1:0] pair_4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_1 <= 1'b0;
       valid_2 <= 1'b0;
       valid_3 <= 1'b0;
+      valid_4 <= 1'b0;
     end else begin
       valid_1 <= issue;
       valid_2 <= valid_1;
       valid_3 <= valid_2;
+      valid_4 <= valid_3;
     end
   end
 
@@ -147,30 +166,33 @@ module enm_bf_steer_mac
     weight_1 <= weight_round;
     weight_2 <= weight_1;
     weight_3 <= weight_2;
+    weight_4 <= weight_3;
     tap_1 <= tap_index;
     tap_2 <= tap_1;
     tap_3 <= tap_2;
+    tap_4 <= tap_3;
     pair_1 <= pair;
     pair_2 <= pair_1;
     pair_3 <= pair_2;
+    pair_4 <= pair_3;
   end
 
   // tap words
   logic tap_out;
   logic [Lanes-2:0][TapW-1:0] lanes_q;
 
-  assign tap_out = valid_3 && weight_3;
+  assign tap_out = valid_4 && weight_4;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < Lanes - 1; lane++) begin
-      if (tap_out && tap_3[LaneW-1:0] == LaneW'(lane)) begin
+      if (tap_out && tap_4[LaneW-1:0] == LaneW'(lane)) begin
         lanes_q[lane] <= tap_q;
       end
     end
   end
 
-  assign word_we   = tap_out && tap_3[LaneW-1:0] == LaneW'(Lanes - 1);
-  assign word_addr = {pair_3, tap_3[TapIndexW-1:LaneW]};
+  assign word_we   = tap_out && tap_4[LaneW-1:0] == LaneW'(Lanes - 1);
+  assign word_addr = {pair_4, tap_4[TapIndexW-1:LaneW]};
   assign word_data = {tap_q, lanes_q};
 
 endmodule
