@@ -56,14 +56,25 @@ coverage-fe:
 		--extra '-CFLAGS -O2' \
 		--prepare '$(PYTHON) dv/fe/tests/fe_gen.py {name} {seed} --folder {folder}'
 
-ci: lint elab test mutants-ci mutants-fe-ci coverage coverage-fe formal
+# ci: the static checks, then the three blocks' simulation, mutant, coverage and proof runs side by
+# side, each block with a share of the cores
+CI_JOBS ?= $(shell echo $$(( ($(JOBS) + 2) / 3 )))
+
+ci: lint elab
+	$(MAKE) --no-print-directory -j3 --output-sync=target JOBS=$(CI_JOBS) ci-harq ci-fe ci-bf
+
+ci-harq: test-models test-sw test-decoder test-sbm test-top mutants-ci coverage formal-harq
+
+ci-fe: test-fe-cordic test-fe-sync test-fe-models test-fe mutants-fe-ci coverage-fe formal-fe
+
+ci-bf: test-bf-models test-bf-sw test-bf-steer test-bf-engine test-bf mutants-bf-ci
 
 .PHONY: sbm-plant fe-targets fe-tables-report test-fe-cordic test-fe-sync mutants-equiv test-decoder test-sw test-saturation test-sbm all ci lint lint-verilator lint-slang lint-format elab test test-models test-top test-fe test-fe-models model ber tables-check clean
 
 all: lint elab test
 
 # lint: both readers on the shipped build
-lint: lint-verilator lint-slang lint-format tables-check
+lint: lint-verilator lint-slang lint-format tables-check lint-bf
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module enm_harq_top -Wno-MULTITOP \
@@ -102,13 +113,15 @@ fe-tables-report:
 elab: $(MACRO_MODELS_CAT)
 	$(ELAB_CMD)
 	$(ELAB_FE_CMD)
+	$(ELAB_BF_CMD)
 
 $(MACRO_MODELS_CAT): $(MACRO_MODELS)
 	@mkdir -p $(dir $@)
 	cat $^ > $@
 
 # test: model checks, then every listed simulation
-test: test-models test-sw test-decoder test-sbm test-top test-fe-cordic test-fe-sync test-fe-models test-fe
+test: test-models test-sw test-decoder test-sbm test-top test-fe-cordic test-fe-sync test-fe-models test-fe \
+	test-bf-models test-bf-sw test-bf-steer test-bf-engine test-bf
 
 # test-sw: the register header against the register map
 test-sw:
@@ -174,14 +187,19 @@ FORMAL_TASKS := own bound bound2 free free2 reach
 FORMAL_FE_RING_TASKS := rule age hist
 FORMAL_FE_RECORDS_TASKS := count order progress counters
 
-.PHONY: formal
+.PHONY: formal formal-harq formal-fe ci-harq ci-fe ci-bf
 
-formal:
+formal: formal-harq formal-fe
+
+formal-harq:
 	@mkdir -p $(BUILD)/formal
 	@set -e; for task in $(FORMAL_TASKS); do \
 		echo "== formal $$task"; \
 		(cd formal && sby -f enm_sbm.sby -d $(abspath $(BUILD))/formal/$$task $$task); \
 	done
+
+formal-fe:
+	@mkdir -p $(BUILD)/formal
 	@set -e; for task in $(FORMAL_FE_RING_TASKS); do \
 		echo "== formal fe ring $$task"; \
 		(cd formal/fe && sby -f ring.sby -d $(abspath $(BUILD))/formal/fe-ring-$$task $$task); \
