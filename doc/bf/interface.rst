@@ -513,6 +513,51 @@ Reads and writes of IRQ_STATUS, IRQ_ENABLE and COUNTER_CLEAR never move an
 event, so a test can find the event cycle of an enabled cause as the cycle
 before ``irq`` rises.
 
+Requests that meet
+------------------
+
+Every register is read by the event that uses it in the cycle of that event,
+and a write acts from the cycle after its access phase. Where two requests
+meet on one register or resource in one cycle, the outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - the swap and a pass that could start
+     - the swap takes place and the pass starts in the next cycle
+   * - a COMMIT, STEER, BEAM_MASK or CHAN_MASK write whose access phase is in
+       the swap cycle :math:`S`
+     - refused, because the commit is pending through :math:`S`. The same
+       write in :math:`S + 1` is accepted
+   * - a write that clears ENABLE with its access phase in the cycle of a pass
+       start
+     - the pass starts, runs to its end and its group is output or dropped.
+       From the next cycle the frame buffers are emptied
+   * - a write that sets ENABLE and a pass start
+     - cannot meet: no frame waits while ENABLE is clear
+   * - a STEER read while the commit is pending
+     - answered in its third access cycle with the shadow entry, and the
+       generation keeps its cycles
+   * - a frame's first beat in the last cycle :math:`W + 15` of the line write
+       that frees a buffer
+     - the buffer still holds its frame, so the first beat finds both buffers
+       holding frames if the other one does
+   * - a pass start in the cycle in which a group's last beat is accepted
+     - the group still holds its place for that pass start
+   * - an overrun, framing error or dropped group in the cycle of a pass start
+     - the mark goes to the next group that finds a place
+   * - the meter latch and a pass start
+     - cannot meet: the latch is in :math:`P + 526` and the next pass starts
+       in :math:`P + 528` at the earliest
+   * - a read of a meter result or METER_SEQ in the latch cycle
+     - returns the value before the latch
+   * - a counter clear or a cause clear and an event of that counter or cause
+     - as given in section "Counters and interrupt"
+   * - an APB access and a reset
+     - as given in section "Reset"
+
 Errors and corner cases
 -----------------------
 
