@@ -306,7 +306,7 @@ BF_LINT_SRCS := -F $(BF_RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 BF_SYN_UNITS := enm_bf_in enm_bf_line enm_bf_steer enm_bf_engine enm_bf_out enm_bf_meter enm_bf_control
 
 .PHONY: lint-bf elab-bf test-bf test-bf-models test-bf-steer test-bf-engine test-bf-sw bf-tables-report \
-	bf-targets synth-bf mutants-bf-ci
+	bf-targets synth-bf mutants-bf-ci mutants-bf-equiv
 
 lint-bf:
 	verilator --lint-only -Wall --top-module enm_bf_top -Wno-MULTITOP \
@@ -360,3 +360,7 @@ synth-bf:
 mutants-bf-ci:
 	$(PYTHON) scripts/mutants.py run --block bf --sim-cmd '$(SIM_CMD)' \
 		--build $(abspath $(BUILD))/mutants-bf --jobs $(JOBS)
+
+# mutants-bf-equiv: proofs of the beamformer's equivalent rows, outside CI
+mutants-bf-equiv:
+	$(PYTHON) dv/bf/mutants/eqy/prove.py B10 B18 B20 B24 B28 B29 --build $(abspath $(BUILD))/eqy-bf --jobs $(JOBS)

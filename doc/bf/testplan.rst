@@ -204,6 +204,11 @@ Tests
    * - ``meter_latch_read``
      - Reads of METER_SEQ and meter results one and two cycles before, in and
        after the latch cycle.
+   * - ``meter_channels``
+     - A different noise level on every channel (500 times the channel number
+       plus one, RMS) and eight distinct bearings, a window of 16 passes, and
+       every METER_CHAN and METER_BEAM result read after each of the first two
+       latches.
    * - ``random``
      - Random steering, masks, meter window, frame period and beat spacing,
        framing faults, stalls, an ENABLE toggle and reads, on four seeds.
@@ -276,3 +281,5 @@ Cover points
      - ``clear_before``, ``clear_in``, ``clear_after``
    * - read in the meter latch cycle
      - ``meter_latch_read``
+   * - a different result for every channel and beam meter
+     - ``meter_channels``

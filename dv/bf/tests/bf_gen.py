@@ -868,6 +868,31 @@ def scene_meter_latch_read(s):
     s.check(lambda o: o.log["latches"][:3] == latches[:3], "latches kept")
 
 
+def scene_meter_channels(s):
+    period = 600
+    levels = 500.0 * np.arange(1, CHANNELS + 1)
+    noise = s.rng.standard_normal((CHANNELS, 64)) * levels[:, None]
+    s.signal = np.clip(np.round(noise), -32768, 32767)
+    s.stream(0, 16 * FRAME + 60 * period, period=period)
+    bearings = [20.0, -35.0, 0.0, 50.0, -10.0, 35.0, -55.0, 8.0]
+    _, enable = s.bring_up(entries=bearing_entries(bearings), window=4)
+    end = enable + 52 * period
+    s.end = end
+    latches = s.probe(end).log["latches"]
+    if len(latches) < 2:
+        raise SceneError("fewer than two meter latches")
+
+    # every channel and beam result after the first two latches
+    for latch in latches[:2]:
+        s.idle_until(latch + 20)
+        for channel in range(CHANNELS):
+            s.read(meter_chan(channel))
+        for beam in range(BEAMS):
+            s.read(meter_beam(beam))
+    s.end = None
+    s.check(lambda o: o.log["latches"][:2] == latches[:2], "latches kept")
+
+
 def scene_random(s):
     rng = s.rng
     period = int(rng.integers(600, 1100))
@@ -888,8 +913,10 @@ def scene_random(s):
     toggle = int(rng.integers(enable + 6 * period, stop - 6 * period))
     s.disable(at=toggle)
     s.enable(at=toggle + int(rng.integers(2, 900)))
+    # a read drawn after the host is busy past stop is placed when the host frees
     for _ in range(6):
-        s.read(int(rng.choice(REGISTERS)), at=int(rng.integers(s.apb_free, stop)))
+        first = min(s.apb_free, stop - 1)
+        s.read(int(rng.choice(REGISTERS)), at=int(rng.integers(first, stop)))
     s.read_all(at=stop - 200)
 
 
@@ -943,6 +970,7 @@ SCENES = {
     "clear_in": lambda s: scene_clear_events(s, 0),
     "clear_after": lambda s: scene_clear_events(s, 1),
     "meter_latch_read": scene_meter_latch_read,
+    "meter_channels": scene_meter_channels,
     "random": scene_random,
     "targets": scene_targets,
 }
