@@ -211,7 +211,35 @@ Tests
        latches.
    * - ``random``
      - Random steering, masks, meter window, frame period and beat spacing,
-       framing faults, stalls, an ENABLE toggle and reads, on four seeds.
+       framing faults, stalls, an ENABLE toggle and reads, on twelve seeds.
+   * - ``meet_swap_in``, ``meet_swap_after``
+     - Four swaps: one in the cycle a pass would start (the pass starts in
+       S + 1 and its group is marked), one held by a pass to P + 512 and two
+       between passes in c + 14,400. A BEAM_MASK, STEER, CHAN_MASK and COMMIT
+       write has its access phase in S (refused, no further swap) or in
+       S + 1 (accepted, the COMMIT swaps again).
+   * - ``meet_enable_clear``
+     - ENABLE cleared with its access phase in a pass start (the pass runs
+       and its group is output) and in W + 15 (the written frame is discarded
+       with no group and no count).
+   * - ``meet_frames``
+     - A frame's first beat in W + 15 of the line write that frees a buffer
+       while the other buffer holds a frame (overrun, whose event cycle is a
+       pass start) and in W + 16 (taken), and a framing error whose event
+       cycle is a pass start. The mark goes to the next group in both cases.
+   * - ``meet_fifo``
+     - Four groups held by a stall, released so that the oldest group's last
+       beat is accepted in the next pass start (group dropped, next group
+       marked) or one cycle before it (group placed).
+   * - ``meet_meter``
+     - METER_SEQ read in a latch cycle and in the cycle after another, a beam
+       result read two cycles before, in and two cycles after a latch, and a
+       channel result read two cycles before and one cycle after a latch.
+   * - ``meet_steer_read``
+     - Back-to-back STEER reads at the start, middle and end of generation,
+       shifted by one cycle after every 112 cycles so that every phase of a
+       read meets the generator's fetches, then beams of the random set with
+       one beam masked.
    * - ``targets``
      - The three cycle targets below.
 
@@ -283,3 +311,19 @@ Cover points
      - ``meter_latch_read``
    * - a different result for every channel and beam meter
      - ``meter_channels``
+   * - swap in the cycle a pass would start
+     - ``meet_swap_in``, ``meet_swap_after``
+   * - shadow write or COMMIT in the swap cycle and the cycle after
+     - ``meet_swap_in``, ``meet_swap_after``
+   * - ENABLE cleared in a pass start and one cycle before
+     - ``meet_enable_clear``
+   * - first beat in W + 15 and W + 16 of a line write
+     - ``meet_frames``
+   * - overrun and framing error in a pass start
+     - ``meet_frames``
+   * - pass start in the cycle of a group's last beat and one cycle after
+     - ``meet_fifo``
+   * - read in the cycle after a meter latch
+     - ``meet_meter``
+   * - STEER read during generation
+     - ``meet_steer_read``

@@ -11,6 +11,7 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "bf" / "model"))
 
 import bf_model as bm  # noqa: E402
+import bf_corner_scenes  # noqa: E402
 
 CHANNELS = bm.CHANNELS
 BEAMS = bm.BEAMS
@@ -974,6 +975,7 @@ SCENES = {
     "random": scene_random,
     "targets": scene_targets,
 }
+SCENES.update(bf_corner_scenes.scenes(sys.modules[__name__]))
 
 
 # expected outcome and files
