@@ -1,8 +1,8 @@
 # Enamel-HARQ
 
-Enamel-HARQ is an IP for a hub underwater acoustic modem, with two blocks that
-can be used alone. Both run on one 96 MHz clock with one synchronous reset and
-target IHP SG13G2.
+Enamel-HARQ is an IP for a hub underwater acoustic modem, with three blocks
+that can be used alone. All three run on one 96 MHz clock with one synchronous
+reset and target IHP SG13G2.
 
 - The HARQ back end (`enm_harq_top`) is the coded-link back end. It serves 8
   remote nodes with a rate-compatible punctured K = 7 convolutional code (rate
@@ -15,6 +15,12 @@ target IHP SG13G2.
   the burst's Doppler time scale from their spacing and delivers the burst
   resampled to its transmitted time base with the residual carrier removed.
   This is its release 1.0 (its VERSION register reads 0x00010000).
+- The array beamformer (`enm_bf_top`) takes 16 hydrophone channels at 96 kHz
+  and forms up to 8 beams at once, each steered by software to one bearing by
+  true time delay, and each a real 16-bit stream that can feed a front end. It
+  is feature complete at its top level and not yet released (its VERSION
+  register reads 0x00000100): it has no layout, netlist proofs, formal proofs
+  or gate-level run yet.
 
 Every figure below was measured on the RTL of this revision by the make target
 named beside it, except where a row says otherwise.
@@ -100,43 +106,88 @@ named beside it, except where a row says otherwise.
   operating point of the default format, five saturating counters and
   interrupt causes, and a C register header (`sw/enm_fe_regs.h`).
 
+## Array beamformer
+
+```
+ s_arr --> +----+ frames +------+ 4 samples a cycle +--------+  beam   +-----+
+ 16 ch     | in | -----> | line | ----------------> | engine | ------> | out | --> m_beam
+ TDM       +----+        +------+                   +--------+ samples +-----+     TDEST beam,
+             |              ^ fill                    ^   ^ taps, delays  |         TUSER mark
+             |              |                         |   |               |
+             |              |                +-------+    +-------+       |
+             +--------------+--------------> | meter |    | steer | <-- shadow table, masks, COMMIT
+                 channel samples             +-------+    +-------+
+                                             control: APB4 registers, counters, causes, irq
+```
+
+### Features
+
+- A time-division array stream of 16-bit samples (16 beats a frame, TLAST on
+  channel 15, ready whenever out of reset), a beam stream with the beam index
+  in TDEST, a discontinuity mark in TUSER and TLAST on the last beam of a
+  group, an APB4 register slave and one interrupt.
+- A receiver with framing checks (early TLAST, TLAST on the first beat,
+  missing TLAST), alignment after enable, two frame buffers claimed at a
+  frame's first beat and the overrun decision at that beat.
+- A delay line of 256 frames for every channel in four 1,024 x 16 SRAM
+  macros, sample n in bank n mod 4, so four consecutive samples of a channel
+  are read in one cycle, with a fill count that bounds every read.
+- A shadow steering set of a delay (1/256 sample, up to 192 samples) and a
+  weight (Q1.15) for every beam and channel, beam and channel masks, and a
+  COMMIT that expands every delay and weight into 16 taps by a sixth-order
+  Farrow polynomial on one registered multiplier in 14,400 cycles, into the
+  inactive one of two 512 x 64 tap banks. The banks swap only between passes.
+- An engine that runs one pass of 512 cycles for every frame, four lanes of
+  multiply-accumulate with exact 40-bit sums, rounding and saturation to 16
+  bits and a clip count, the same for every mask.
+- An output FIFO of four groups with a place reserved for the whole group at
+  the pass start or the group dropped and counted, and a sticky mark on the
+  first group after a swap, an enable, an overrun, a framing error or a drop.
+- A meter of the mean square of every channel and every beam over 2^k passes,
+  latched with a sequence count, and restarted by a swap or an enable.
+- Registers for enable, commit and status, the steering table, the masks and
+  the meter window, four 16-bit saturating counters, six interrupt causes, and
+  a C register header (`sw/enm_bf_regs.h`).
+
 ## Repository
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the HARQ back end, one file list per unit, `rtl/enm_harq.f` for the block; `rtl/fe/` the front end, `rtl/enm_fe.f` for that block; `rtl/common/` the RAM wrapper and macro tile both use |
-| `dv/` | testbenches (HARQ top level, soft-buffer manager, decoder, gate level; `dv/fe/`: the front end's top level, sync unit, CORDIC and gate level), reference models, bound checkers, macro models, test lists, test inputs and mutant tables |
-| `doc/` | the HARQ back end's interface specification, microarchitecture, unit sections, design review, test plans, formal proofs, synthesis, layout and netlist checks; `doc/fe/` the same for the front end |
+| `rtl/` | the HARQ back end, one file list per unit, `rtl/enm_harq.f` for the block; `rtl/fe/` the front end, `rtl/enm_fe.f` for that block; `rtl/bf/` the beamformer, `rtl/enm_bf.f` for that block; `rtl/common/` the RAM wrapper and macro tile all three use |
+| `dv/` | testbenches (HARQ top level, soft-buffer manager, decoder, gate level; `dv/fe/`: the front end's top level, sync unit, CORDIC and gate level; `dv/bf/`: the beamformer's top level, steering unit and engine), reference models, bound checkers, macro models, test lists, test inputs and mutant tables |
+| `doc/` | the HARQ back end's interface specification, microarchitecture, unit sections, design review, test plans, formal proofs, synthesis, layout and netlist checks; `doc/fe/` the same for the front end; `doc/bf/` the beamformer's specification, microarchitecture, unit sections, design review, model, test plan, mutants and synthesis |
 | `model/` | Murphi models of the HARQ rules and the manager pipeline |
 | `formal/` | proof harness and properties of the soft-buffer manager; `formal/fe/` the front end's record and ring proofs |
-| `scripts/` | code design and the front end's design script, test runner, mutants, coverage, error-rate and model-target measurement, layout and regression reports |
-| `syn/` | constraints of both blocks, synthesis settings and the layout configuration |
+| `scripts/` | code design and the design scripts of the front end and the beamformer, test runner, mutants, coverage, error-rate and model-target measurement, layout and regression reports |
+| `syn/` | constraints of the three blocks, synthesis settings and the layout configuration |
 | `sw/` | register headers |
 | `tools/` | everything that names the commercial tools, with their versions |
 
 ## Running
 
-`make ci` is the test command. It runs lint, the elaboration checks, the model
-and simulation tests of both blocks, the mutants, coverage and the formal
-proofs. Each target can also be run alone.
+`make ci` is the test command. It runs lint and the elaboration checks, then
+the model and simulation tests, the mutants, coverage and the formal proofs of
+the three blocks side by side. Each target can also be run alone.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both shipped builds, Verible formatting, and a check that the generated constant tables of both blocks match their generators |
-| `make elab` | elaboration checks of both blocks for latches, combinational loops and undriven or multiply driven nets |
-| `make test` | reference model tests of both blocks, the register headers against the register maps, the decoder testbench against the bit-exact model, the soft-buffer manager testbench against its own model of the HARQ rules, every HARQ top-level test, the front end's CORDIC and sync unit testbenches, and every front end top-level test, each generated by the front end's bit-exact model |
-| `make mutants-ci`, `make mutants-fe-ci` | the mutant tables of the two blocks, each row applied to a copy of the design and run against its test |
+| `make lint` | Verilator `-Wall` and slang on the three shipped builds, Verible formatting, and a check that the generated constant tables of the three blocks match their generators |
+| `make elab` | elaboration checks of the three blocks for latches, combinational loops and undriven or multiply driven nets |
+| `make test` | reference model tests of both blocks, the register headers against the register maps, the decoder testbench against the bit-exact model, the soft-buffer manager testbench against its own model of the HARQ rules, every HARQ top-level test, the front end's CORDIC and sync unit testbenches, every front end top-level test, each generated by the front end's bit-exact model, the beamformer's model tests, its steering unit and engine testbenches on the bit-exact model, and every beamformer top-level test, each generated by the beamformer's bit-exact model |
+| `make mutants-ci`, `make mutants-fe-ci`, `make mutants-bf-ci` | the mutant tables of the three blocks, each row applied to a copy of the design and run against its test |
 | `make coverage`, `make coverage-fe` | line and branch coverage of each block's RTL over its top-level tests, in Verilator |
 | `make formal` | SymbiYosys proofs of the soft-buffer manager at reduced sizes, then of the front end's record flow, ring rule and count compares (about five minutes) |
 | `make model` | the Murphi models (outside CI, with the Debian package rumur) |
 | `make ber` | error-rate targets of the HARQ back end from the bit-exact and floating-point models (outside CI, about 30 minutes on 2 jobs) |
 | `make fe-targets` | the front end's model targets from the bit-exact and floating-point models (outside CI, about 15 minutes on 3 jobs) |
 | `make fe-tables-report` | the front end's filter and interpolator figures from its design script |
+| `make bf-targets` | the beamformer's model targets from the bit-exact and floating-point models, reports in `build/bf-targets` (outside CI, about 6 minutes on 2 jobs) |
+| `make bf-tables-report` | the beamformer's Farrow figures by polynomial order from its design script |
 | `make regress` | long random runs on 60 fixed seeds: clean, noisy, deep, backpressure and transmit loop-back (outside CI, about 26 minutes on 3 jobs) |
 | `make test-saturation` | a per-link counter driven to saturation (outside CI, about 4 minutes) |
 | `make sbm-plant` | deliberate test bugs in copies of the manager's RTL, each of which must fail the manager testbench (outside CI) |
-| `make mutants-equiv`, `make mutants-fe-equiv` | eqy proofs that the equivalent mutant rows cannot change an output (outside CI) |
-| `make synth`, `make synth-fe` | synthesis of each block at the slow corner with its SRAM macros (outside CI) |
+| `make mutants-equiv`, `make mutants-fe-equiv`, `make mutants-bf-equiv` | eqy and SymbiYosys proofs that the equivalent mutant rows cannot change an output (outside CI) |
+| `make synth`, `make synth-fe`, `make synth-bf` | synthesis of each block at the slow corner with its SRAM macros (outside CI) |
 | `make pnr` | synthesis, layout of the HARQ back end's seven units at the slow and fast corners, timing of the whole block from the routed units, the results tables, the equivalence proofs (`make pnr-equiv`) and the gate-level tests (`make gls`) (outside CI, about 30 minutes) |
 | `make pnr-fe` | the same steps for the front end's seven units (`make layout-fe`, `make pnr-equiv-fe`, `make gls-fe`) (outside CI, about 30 minutes) |
 
@@ -244,6 +295,29 @@ full run before the last two changes of the refinement (FR-10, FR-12 in the
 front end's design review), which change only the fraction of an arrival time,
 and none of those five targets uses it.
 
+### Array beamformer
+
+| Target | Result | Limit | Measured by |
+| --- | --- | --- | --- |
+| every m_beam beat with its handshake cycle, every APB response and every irq change equal to the bit-exact, cycle-exact model, no group lost, duplicated or reordered | equal in all 47 top-level tests (broadside, steered and swept beams, a dead element, commits in mid-stream, every design review case, framing faults, overruns, drops, clipping, refused writes, resets in mid-pass, mid-generation and mid-group, APB accesses across reset, same-cycle counter and cause clears, meter reads, requests that meet in one cycle, twelve random seeds) | equal | `make test` (`test-bf`) |
+| steering unit against the bit-exact model | every tap of every committed set equal, exact commit and swap cycles, in 13 tests | equal | `make test` (`test-bf-steer`) |
+| engine against the bit-exact model | every beam sample, clip flag and cycle equal, in 13 tests | equal | `make test` (`test-bf-engine`) |
+| a frame every 960 cycles, 16 channels and 8 beams, m_beam ready | 45 frames taken, 45 groups out, none dropped, no overrun | none dropped | `make test` (`targets`) |
+| every beam sample of a frame on m_beam after the frame's last input beat, m_beam ready | 540 cycles at most over 360 beats | 640 cycles | `make test` (`targets`) |
+| commit swapped after its COMMIT write, frames every 960 cycles | 14,426 cycles | 16,384 cycles | `make test` (`targets`) |
+| a beam steered on its signal against the ideal true-time-delay beam of the same 16-bit input, 1,000 steerings | -70.4 dB worst, -74.5 dB mean | at most -60 dB | `make bf-targets` |
+| the same with independent signals on every channel and weights of 1/16 | -61.4 dB worst, -62.4 dB mean | reported | `make bf-targets` |
+| array gain with 16 channels, uniform weights, a plane wave from the steered bearing and independent in-band noise, 25 bearings in +-60 degrees | 11.91 dB worst, 12.05 dB mean | at least 11.8 dB | `make bf-targets` |
+| bursts of the front end's default format as a plane wave from +-60 degrees on a 16-element line array, a Doppler scale uniform in +-4 x 10^-3, -21 dB in-band SNR per element, synced by the front end's bit-exact model on the steered beam | 2,000 of 2,000 (100%) | at least 99% | `make bf-targets` |
+| Farrow polynomial of order 6 against the 16-tap least-squares fractional delay, 16 to 32 kHz | -96.6 dB at the worst fraction (the least-squares filter's own error), fit error -109 dB | | `make bf-tables-report` |
+| setup slack of the synthesized netlist at 96 MHz, slow corner | +0.48 ns (61,331 cells, 1.66 mm² with six SRAM macros), no endpoint failing | no negative slack | `make synth-bf` |
+| mutants of the beamformer | 23 of 30 killed by their tests, 6 proved equivalent (B24 and B29 with eqy, B10 with eqy and a SymbiYosys proof of the control unit, B18, B20 and B28 with SymbiYosys miters), 1 waived (B21) | every row killed or proved equivalent, at most two waived | `make mutants-bf-ci`, `make mutants-bf-equiv` |
+
+`make bf-targets` writes its table to `build/bf-targets/bf_targets.txt` and
+every figure to `build/bf-targets/bf_targets.json`. The rounding budget of
+taps and beams is in the beamformer's microarchitecture document, and the
+figures by unit in its synthesis document.
+
 ## Known issues
 
 ### HARQ back end
@@ -323,3 +397,27 @@ and none of those five targets uses it.
   the time is checked only within the specification's bounds, and the
   correlator's wait while detection is active (which decides which overrun
   beats are kept) is bounded by reasoning, not measured at its worst case.
+
+### Array beamformer
+
+- The block is not released. It has no formal proofs (bank ownership, the
+  swap between passes, no group lost, duplicated or reordered, commit and
+  group bounds), no layout, no netlist equivalence and no gate-level run, and
+  its hold timing is not checked.
+- The steering unit decides the swap from a registered copy of the engine's
+  running flag and counts a pass as 512 cycles, because the engine's flag
+  already includes the take that the swap blocks. The swap is right only while
+  every pass runs exactly 512 cycles, which the engine's checker asserts.
+- The steering unit's worst synthesis path moved between +0.48 ns and +1.00 ns
+  in two runs of the same RTL.
+- The array gain target is met by 0.11 dB at the worst of 25 bearings (11.91
+  dB against 11.8 dB), and the figure moves by about 0.2 dB between bearings.
+- The least-squares fractional-delay filter that the Farrow table fits has a
+  gain of up to 1.00004 at some frequencies and fractions, slightly above one.
+- Mutant B21 is waived: it reorders the sixteen channel squares that the
+  meter commits at a pass start, which changes no sum, and no proof was
+  written for it.
+- The directed test of STEER reads during generation reads in every cycle of
+  three windows of the generation, but the cycles of the generator's own table
+  fetches are not visible at the ports, so a read that meets a fetch is not
+  shown to have happened.
