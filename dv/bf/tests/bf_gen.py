@@ -894,6 +894,44 @@ def scene_meter_channels(s):
     s.check(lambda o: o.log["latches"][:2] == latches[:2], "latches kept")
 
 
+def scene_single_beam(s):
+    # one enabled beam: every group is one beat that carries TLAST, then a commit moves it
+    frames = 40
+    s.signal = scene_field(s, 96, [30.0], snr_db=20.0)
+    s.stream(0, 16 * FRAME + 20 * FRAME + frames * FRAME)
+    commit, enable = s.bring_up(entries=bearing_entries([30.0, -30.0, 0.0, 45.0]), beam_mask=0x10,
+                                window=4)
+    s.idle_until(enable + 12 * FRAME)
+    s.program(beam_mask=0x01)
+    s.commit()
+    s.read_all(at=enable + 20 * FRAME + frames * FRAME - 600)
+
+    def single_beats(o):
+        groups = [beat for beat in o.beats if beat[4]]
+        return len(groups) == len(o.beats) and {beat[2] for beat in o.beats} == {0, 4}
+
+    s.check(single_beats, "every group one beat, beams 4 and then 0")
+    s.check(lambda o: len(o.log["swaps"]) == 2, "two swaps")
+
+
+def scene_fill_full(s):
+    # more than 256 frames after one enable, so the fill stops at 256 and the oldest taps
+    # read a full line, with the largest delays on some pairs
+    frames = 272
+    period = 600
+    rng = s.rng
+    delays = rng.integers(bm.DELAY_MAX - 4 * 256, bm.DELAY_MAX + 1, size=BEAMS * CHANNELS)
+    delays[::5] = bm.DELAY_MAX
+    weights = rng.integers(0x0200, 0x0C00, size=BEAMS * CHANNELS)
+    entries = [bm.steer_value(int(d), int(w)) for d, w in zip(delays, weights)]
+    s.stream(0, 16 * FRAME + frames * period + 4 * period, period=period)
+    _, enable = s.bring_up(entries=entries, window=6)
+    s.read_all(at=enable + frames * period - 600)
+    s.check(lambda o: max(p["fill"] for p in o.log["passes"]) == 256, "a pass with the full fill")
+    s.check(lambda o: sum(1 for p in o.log["passes"] if p["fill"] == 256) >= 8,
+            "several passes at the full fill")
+
+
 def scene_random(s):
     rng = s.rng
     period = int(rng.integers(600, 1100))
@@ -973,6 +1011,8 @@ SCENES = {
     "meter_latch_read": scene_meter_latch_read,
     "meter_channels": scene_meter_channels,
     "random": scene_random,
+    "single_beam": scene_single_beam,
+    "fill_full": scene_fill_full,
     "targets": scene_targets,
 }
 SCENES.update(bf_corner_scenes.scenes(sys.modules[__name__]))
