@@ -483,6 +483,29 @@ module enm_bf_flow_chk
   c_enable_in_pass :
   cover property (enable_rise && prev_running);
 
+  // cover points of the test plan
+  c_swap_disabled :
+  cover property (swap && !enable && elapsed_q == ElapsedW'(GenCycles));
+  c_write_abandoned :
+  cover property (wr_valid && !wr_last ##1 !wr_valid);
+  c_frame_discarded :
+  cover property ((frame_ready && !take || wr_valid && wr_last) ##1 !frame_ready && !take);
+  c_first_pass_dropped :
+  cover property (swap ##1 (!take) [*0:2000] ##1 take && ev_drop);
+  c_write_in_swap :
+  cover property (swap && psel && penable && pwrite);
+  c_write_after_swap :
+  cover property (swap ##1 psel && penable && pwrite);
+  c_enable_clear_at_take :
+  cover property (take && psel && penable && pwrite && paddr == RegCtrl && pstrb[0] && !pwdata[0]);
+  c_take_at_group_done :
+  cover property (take && group_done && groups_q == (OutGroupW + 1)'(OutGroups));
+  c_take_after_group_done :
+  cover property (group_done && groups_q == (OutGroupW + 1)'(OutGroups) ##1 take);
+  c_steer_read_pending :
+  cover property (pending_q && psel && penable && !pwrite && paddr >= RegSteerBase &&
+      paddr < RegSteerBase + ApbAddrW'(4 * Pairs));
+
 endmodule
 
 bind enm_bf_top enm_bf_flow_chk u_flow_chk (

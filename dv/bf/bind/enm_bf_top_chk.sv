@@ -271,6 +271,17 @@ module enm_bf_top_chk
   c_irq :
   cover property (!irq ##1 irq);
 
+  // cover points of the test plan
+  c_steer_read_waits :
+  cover property (counted && steer_read && !pready ##1 access && !pready ##1 access && pready);
+  c_setup_in_reset :
+  cover property (@(posedge clk) disable iff (1'b0) !rst_n && psel && !penable ##1 rst_n && access);
+  c_access_across_reset :
+  cover property (@(posedge clk) disable iff (1'b0) !rst_n && access ##1 rst_n && access);
+  c_tlast_first_beat :
+  cover property (s_arr_tvalid && s_arr_tlast ##1 (!s_arr_tvalid) [*0:2000] ##1
+      s_arr_tvalid && s_arr_tlast);
+
 endmodule
 
 bind enm_bf_top enm_bf_top_chk u_top_chk (
