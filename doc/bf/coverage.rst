@@ -59,8 +59,8 @@ by ``refused_writes``).
 Results
 -------
 
-The figures below were measured by ``make coverage-bf`` on three jobs with the
-47 tests of ``dv/bf/tests/top.list``. Every test passed in this build.
+The figures below were measured by ``make coverage-bf`` on four jobs with the
+49 tests of ``dv/bf/tests/top.list``. Every test passed in this build.
 
 .. list-table:: Coverage by unit
    :header-rows: 1
@@ -111,8 +111,7 @@ The figures below were measured by ``make coverage-bf`` on three jobs with the
      - 300
      - 99.3%
 
-Of the 28 cover points, 26 were hit. ``c_beam_single`` and ``c_fill_full``
-were not, so ``make coverage-bf`` fails on this list (see below).
+All 28 cover points were hit.
 
 Cover points
 ------------
@@ -207,20 +206,14 @@ reached, and the annotated counts suggest the upper limit was taken a few times
 from the random initial state of the product pipeline before its first valid
 word.
 
-Two cover points need tests that the list does not have yet:
-
-* ``c_beam_single`` needs a BEAM_MASK with exactly one bit set, so that every
-  group is one beat with TLAST. No directed test sets one, and ``random`` draws
-  its mask from 1 to 255.
-* ``c_fill_full`` needs 256 frames written after one rise of ENABLE, so that a
-  pass takes a full line and the fill is held at 256 by ``enm_bf_line``. The
-  longest test writes 108 frames. The hold is the false case of an ``if``
-  without an ``else``, so the line and branch figures of the line unit do not
-  show that it is never run.
+``c_beam_single`` is reached by ``single_beam``, which enables one beam and
+then moves it by a commit, and ``c_fill_full`` by ``fill_full``, which writes
+272 frames after one rise of ENABLE with the largest delays on some pairs. The
+hold of the fill at 256 is the false case of an ``if`` without an ``else``, so
+only this cover point shows that it runs.
 
 Run time
 --------
 
-With three jobs ``make coverage-bf`` took 65 to 80 seconds, of which about 35
-seconds is the Verilator build. No test takes more than 3 seconds in this
-build.
+With four jobs ``make coverage-bf`` took 79 seconds, of which about 35 seconds
+is the Verilator build. No test takes more than 5 seconds in this build.

@@ -299,7 +299,7 @@ and none of those five targets uses it.
 
 | Target | Result | Limit | Measured by |
 | --- | --- | --- | --- |
-| every m_beam beat with its handshake cycle, every APB response and every irq change equal to the bit-exact, cycle-exact model, no group lost, duplicated or reordered | equal in all 47 top-level tests (broadside, steered and swept beams, a dead element, commits in mid-stream, every design review case, framing faults, overruns, drops, clipping, refused writes, resets in mid-pass, mid-generation and mid-group, APB accesses across reset, same-cycle counter and cause clears, meter reads, requests that meet in one cycle, twelve random seeds) | equal | `make test` (`test-bf`) |
+| every m_beam beat with its handshake cycle, every APB response and every irq change equal to the bit-exact, cycle-exact model, no group lost, duplicated or reordered | equal in all 49 top-level tests (broadside, steered and swept beams, one beam, more than 256 frames after an enable, a dead element, commits in mid-stream, every design review case, framing faults, overruns, drops, clipping, refused writes, resets in mid-pass, mid-generation and mid-group, APB accesses across reset, same-cycle counter and cause clears, meter reads, requests that meet in one cycle, twelve random seeds) | equal | `make test` (`test-bf`) |
 | steering unit against the bit-exact model | every tap of every committed set equal, exact commit and swap cycles, in 13 tests | equal | `make test` (`test-bf-steer`) |
 | engine against the bit-exact model | every beam sample, clip flag and cycle equal, in 13 tests | equal | `make test` (`test-bf-engine`) |
 | a frame every 960 cycles, 16 channels and 8 beams, m_beam ready | 45 frames taken, 45 groups out, none dropped, no overrun | none dropped | `make test` (`targets`) |
@@ -310,6 +310,7 @@ and none of those five targets uses it.
 | array gain with 16 channels, uniform weights, a plane wave from the steered bearing and independent in-band noise, 25 bearings in +-60 degrees | 11.91 dB worst, 12.05 dB mean | at least 11.8 dB | `make bf-targets` |
 | bursts of the front end's default format as a plane wave from +-60 degrees on a 16-element line array, a Doppler scale uniform in +-4 x 10^-3, -21 dB in-band SNR per element, synced by the front end's bit-exact model on the steered beam | 2,000 of 2,000 (100%) | at least 99% | `make bf-targets` |
 | Farrow polynomial of order 6 against the 16-tap least-squares fractional delay, 16 to 32 kHz | -96.6 dB at the worst fraction (the least-squares filter's own error), fit error -109 dB | | `make bf-tables-report` |
+| line and branch coverage of the beamformer RTL | 99.4% lines, 99.3% branches, 28 of 28 cover points (the four lines missed are the tap saturation of the steering multiplier, which no legal weight reaches) | 90% | `make coverage-bf` |
 | setup slack of the synthesized netlist at 96 MHz, slow corner | +0.48 ns (61,331 cells, 1.66 mm² with six SRAM macros), no endpoint failing | no negative slack | `make synth-bf` |
 | mutants of the beamformer | 23 of 30 killed by their tests, 6 proved equivalent (B24 and B29 with eqy, B10 with eqy and a SymbiYosys proof of the control unit, B18, B20 and B28 with SymbiYosys miters), 1 waived (B21) | every row killed or proved equivalent, at most two waived | `make mutants-bf-ci`, `make mutants-bf-equiv` |
 
