@@ -56,18 +56,15 @@ coverage-fe:
 		--extra '-CFLAGS -O2' \
 		--prepare '$(PYTHON) dv/fe/tests/fe_gen.py {name} {seed} --folder {folder}'
 
-# ci: the static checks, then the three blocks' simulation, mutant, coverage and proof runs side by
-# side, each block with a share of the cores
-CI_JOBS ?= $(shell echo $$(( ($(JOBS) + 2) / 3 )))
+# ci: the static checks, then every run of the three blocks side by side, the longest first, each
+# with all the cores so that none idles while the long runs finish
+CI_JOBS ?= $(JOBS)
+CI_RUNS := coverage-fe coverage mutants-fe-ci test-fe mutants-ci test-top formal-harq formal-fe \
+	test-decoder test-sbm test-fe-sync test-fe-cordic coverage-bf mutants-bf-ci test-bf test-bf-steer \
+	test-bf-engine test-models test-fe-models test-bf-models test-sw test-bf-sw
 
 ci: lint elab
-	$(MAKE) --no-print-directory -j3 --output-sync=target JOBS=$(CI_JOBS) ci-harq ci-fe ci-bf
-
-ci-harq: test-models test-sw test-decoder test-sbm test-top mutants-ci coverage formal-harq
-
-ci-fe: test-fe-cordic test-fe-sync test-fe-models test-fe mutants-fe-ci coverage-fe formal-fe
-
-ci-bf: test-bf-models test-bf-sw test-bf-steer test-bf-engine test-bf mutants-bf-ci coverage-bf
+	$(MAKE) --no-print-directory -j4 --output-sync=target JOBS=$(CI_JOBS) $(CI_RUNS)
 
 .PHONY: sbm-plant fe-targets fe-tables-report test-fe-cordic test-fe-sync mutants-equiv test-decoder test-sw test-saturation test-sbm all ci lint lint-verilator lint-slang lint-format elab test test-models test-top test-fe test-fe-models model ber tables-check clean
 
@@ -187,7 +184,7 @@ FORMAL_TASKS := own bound bound2 free free2 reach
 FORMAL_FE_RING_TASKS := rule age hist
 FORMAL_FE_RECORDS_TASKS := count order progress counters
 
-.PHONY: formal formal-harq formal-fe ci-harq ci-fe ci-bf
+.PHONY: formal formal-harq formal-fe
 
 formal: formal-harq formal-fe
 
