@@ -259,6 +259,15 @@ signals and weights of 1/16 the beam carries only a sixteenth of the power of
 one channel, and both errors come 12 dB closer. The output rounding error is
 that of a uniform quantizer (1/12 of a square LSB) against the beam's power.
 
+The delays are held on a grid of 1/256 sample, so a bearing whose exact delays
+fall between grid points is steered with each delay off by up to 1/512
+sample. Over the band from 16 to 32 kHz that error is -55 dB on average over
+the position between grid points and -50 dB for an offset of a full 1/512
+sample, and the beam's coherent gain falls by a fraction of about
+:math:`3 \times 10^{-6}`, which leaves the beam pattern unchanged. The
+fidelity target is therefore measured with every delay on the grid, against
+the ideal beam of those delays.
+
 Every beam delays each channel by its own :math:`m + \mu` plus a bulk delay
 of 7 samples, the centre of the 16-tap interpolator. The bulk delay is common
 to every channel and beam, so it shifts the beams in time and leaves the
