@@ -56,15 +56,16 @@ coverage-fe:
 		--extra '-CFLAGS -O2' \
 		--prepare '$(PYTHON) dv/fe/tests/fe_gen.py {name} {seed} --folder {folder}'
 
-# ci: the static checks, then every run of the three blocks side by side, the longest first, each
-# with all the cores so that none idles while the long runs finish
-CI_JOBS ?= $(JOBS)
-CI_RUNS := coverage-fe coverage mutants-fe-ci test-fe mutants-ci test-top formal-harq formal-fe \
+# ci: the static checks, then every run of the three blocks side by side, the longest first. Each
+# run gets half the cores: the proofs run single-threaded against a wall-clock limit, so the
+# machine is kept from being oversubscribed.
+CI_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+CI_RUNS := coverage-fe formal-fe formal-harq coverage mutants-fe-ci test-fe mutants-ci test-top \
 	test-decoder test-sbm test-fe-sync test-fe-cordic coverage-bf mutants-bf-ci test-bf test-bf-steer \
 	test-bf-engine test-models test-fe-models test-bf-models test-sw test-bf-sw
 
 ci: lint elab
-	$(MAKE) --no-print-directory -j4 --output-sync=target JOBS=$(CI_JOBS) $(CI_RUNS)
+	$(MAKE) --no-print-directory -j3 --output-sync=target JOBS=$(CI_JOBS) $(CI_RUNS)
 
 .PHONY: sbm-plant fe-targets fe-tables-report test-fe-cordic test-fe-sync mutants-equiv test-decoder test-sw test-saturation test-sbm all ci lint lint-verilator lint-slang lint-format elab test test-models test-top test-fe test-fe-models model ber tables-check clean
 
