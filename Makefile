@@ -220,7 +220,7 @@ mutants-equiv:
 
 # the front end's rows, each against its own short test; the proofs of its equivalent rows
 # run outside CI
-.PHONY: mutants-fe-ci mutants-fe-equiv coverage-fe
+.PHONY: mutants-fe-ci mutants-fe-equiv mutants-fe-pins coverage-fe
 
 mutants-fe-ci:
 	$(PYTHON) scripts/mutants.py run --block fe --sim-cmd '$(SIM_CMD)' \
@@ -228,6 +228,19 @@ mutants-fe-ci:
 
 mutants-fe-equiv:
 	$(PYTHON) dv/fe/mutants/eqy/prove.py F05 F13 F22 --build $(abspath $(BUILD))/eqy-fe --jobs $(JOBS)
+
+# mutants-fe-pins: F05's pin list against the partitions of eqy's setup step, then a copy with one
+# pinned partition left out, which the check must refuse
+FE_PIN_LEFT_OUT := farrow_ports.u_farrow.g_horner.0.high_hh_q
+
+mutants-fe-pins:
+	$(PYTHON) dv/fe/mutants/eqy/prove.py F05 --pins-only --build $(abspath $(BUILD))/eqy-fe-pins
+	@mkdir -p $(BUILD)/eqy-fe-pins
+	grep -v 'pin $(FE_PIN_LEFT_OUT)$$' dv/fe/mutants/eqy/F05/equiv.eqy > $(BUILD)/eqy-fe-pins/F05_left_out.eqy
+	@if $(PYTHON) dv/fe/mutants/eqy/prove.py F05 --pins-only --build $(abspath $(BUILD))/eqy-fe-pins \
+		--config $(abspath $(BUILD))/eqy-fe-pins/F05_left_out.eqy; then \
+		echo "the pin check passed a list without $(FE_PIN_LEFT_OUT)"; exit 1; \
+	else echo "the pin check refused the list without $(FE_PIN_LEFT_OUT), as it must"; fi
 
 # regress: long random runs on fixed seeds, outside CI, then the frames they delivered
 .PHONY: regress

@@ -231,7 +231,11 @@ of the row with the unchanged RTL as gold and the copy as gate. The row is
 equivalent only when each of them proves. An eqy run fails when a partition is
 not proved, when a pinned partition does not exist, or when a partition that
 holds an unmatched signal was not pinned or did not pass its pinned strategy.
-That last check finds only unmatched names written out in full, not patterns.
+The front end's script makes that last check itself: it reads every name of
+each partition's netlist and matches each unmatched name against them as a
+pattern, as eqy does, so ``u_farrow.g_horner*.taken_q`` finds
+``u_farrow.g_horner[0].taken_q``. It also fails when no partition holds any
+unmatched name, because the names were then not read.
 A SymbiYosys run fails unless it ends in a finished proof. Each module is read
 by Yosys through ``read_slang`` in a wrapper with flat ports
 (``control_ports.sv``, ``farrow_ports.sv``, ``F13/resamp_ports.sv`` and
@@ -278,6 +282,15 @@ proved. Two earlier runs were stopped before the end, one by the script's
 default time limit of 15 minutes, so the script now allows three hours. The
 configuration was not checked against a fault that changes the outputs,
 because every such run repeats the slow partitions.
+
+``make mutants-fe-pins`` checks F05's pin list without the proofs, on the
+partitions of eqy's setup step (``prove.py --pins-only``). Of the 1,147
+partitions, the 40 that hold an unmatched name are exactly the 40 pinned ones,
+and the check passes. The target then checks a copy of the configuration
+without the pin of ``farrow_ports.u_farrow.g_horner.0.high_hh_q``, which holds
+``taken_q`` and the halves of ``y`` of the first Horner step, and the check
+refuses it as it must. The 78-minute proof itself was not run again, so the
+status of each pinned strategy is that of the run above.
 
 F13 widens the output unit's ready condition from ``rst_n && samp.valid`` to
 ``rst_n || samp.valid``. Out of reset it changes ``samp.ready`` only while
