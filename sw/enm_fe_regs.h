@@ -33,7 +33,7 @@
 #define ENM_FE_NUM_CLASSES         8u
 
 /* reset values */
-#define ENM_FE_VERSION_VALUE       0x00010000u
+#define ENM_FE_VERSION_VALUE       0x00010001u
 #define ENM_FE_CARRIER_RESET       0x40000000u
 #define ENM_FE_THRESHOLD_RESET     1100u
 #define ENM_FE_DOPPLER_TOL_RESET   4211u

@@ -287,7 +287,7 @@ is ignored. A write takes effect in the cycle after its access phase.
    * - 0x000
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010001
      - major version in 31:16, minor in 15:0
    * - 0x004
      - CTRL

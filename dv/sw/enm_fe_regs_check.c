@@ -49,7 +49,7 @@ static const struct expect table[] = {
     ROW(ENM_FE_NUM_CLASSES, 8),
 
     /* reset values */
-    ROW(ENM_FE_VERSION_VALUE, 0x00010000),
+    ROW(ENM_FE_VERSION_VALUE, 0x00010001),
     ROW(ENM_FE_CARRIER_RESET, 0x40000000),
     ROW(ENM_FE_THRESHOLD_RESET, 1100),
     ROW(ENM_FE_DOPPLER_TOL_RESET, 4211),

@@ -707,7 +707,7 @@ for _c in range(CLASSES):
 NAMES = {offset: name for name, offset in REGISTERS.items()}
 READ_ONLY = {"VERSION", "STATUS", "REPLICA_COUNT", "FILL", "SYNCS", "UNPAIRED", "BUSY", "CUT", "OVERRUN"}
 COUNTERS = ("SYNCS", "UNPAIRED", "BUSY", "CUT", "OVERRUN")
-VERSION = 0x00010000
+VERSION = 0x00010001
 
 
 def register_offset(register):

@@ -537,7 +537,7 @@ def test_stalled_output_gives_busy_and_cuts():
 
 def test_registers_and_errors():
     model = fm.FeModel()
-    assert model.read("VERSION") == 0x00010000 and model.read("THRESHOLD") == 1100
+    assert model.read("VERSION") == 0x00010001 and model.read("THRESHOLD") == 1100
     assert not model.write("VERSION", 1)
     assert not model.write(0x08C, 1) and not model.write(0x002, 1)
     assert not model.write("CTRL", 1)

@@ -108,7 +108,7 @@ package enm_fe_pkg;
   localparam logic [ApbAddrW-1:0] RegFormatBase = 12'h080;
   localparam int unsigned FormatStride = 16;
 
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
 
   // reset values
   localparam logic [PhaseW-1:0] CarrierReset = 32'h4000_0000;
