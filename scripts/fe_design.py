@@ -99,15 +99,26 @@ def design_farrow(taps, order):
 
 
 def design_half():
-    # least squares over the flat band for the value half a sample after the centre tap
+    # Least squares over the flat band for the value half a sample after the centre tap, with
+    # the taps held to a sum of exactly one. A flat peak then interpolates to its own value and
+    # reads a fraction of zero, where a gain above one at dc lifts both half-sample values over
+    # the centre.
     omega = (np.arange(96) + 0.5) / 96 * 2 * np.pi * BASEBAND_BAND
     offsets = np.arange(HALF_TAPS) - HALF_TAPS // 2
     basis = np.exp(1j * np.outer(omega, offsets))
     target = np.exp(0.5j * omega)
-    taps, *_ = np.linalg.lstsq(
-        np.concatenate([basis.real, basis.imag]), np.concatenate([target.real, target.imag]), rcond=None
-    )
-    return [int(v) for v in np.round(taps * 2**HALF_FRAC_BITS)]
+    rows = np.concatenate([basis.real, basis.imag])
+    values = np.concatenate([target.real, target.imag])
+    system = np.zeros((HALF_TAPS + 1, HALF_TAPS + 1))
+    system[:HALF_TAPS, :HALF_TAPS] = 2 * rows.T @ rows
+    system[:HALF_TAPS, HALF_TAPS] = 1.0
+    system[HALF_TAPS, :HALF_TAPS] = 1.0
+    taps = np.linalg.solve(system, np.concatenate([2 * rows.T @ values, [1.0]]))[:HALF_TAPS]
+
+    # round, then put the dc error on the centre tap
+    coef = np.round(taps * 2**HALF_FRAC_BITS).astype(np.int64)
+    coef[HALF_TAPS // 2] += (1 << HALF_FRAC_BITS) - int(coef.sum())
+    return [int(v) for v in coef]
 
 
 def design_correction(half_coef):

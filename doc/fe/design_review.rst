@@ -30,7 +30,7 @@ covers it at this revision. Test names refer to the front end's top-level list
        (REPLICA_K); the bit-exact model uses the same rule.
      - ``burst_am4``, ``burst_am2``, ``burst_a0``, ``burst_ap2``,
        ``burst_ap4`` compare every output beat with the model: pass. Timing
-       accuracy at -9 dB (``make fe-targets``): 99.25% of synced bursts
+       accuracy at -9 dB (``make fe-targets``): 99.20% of synced bursts
        within 0.25 samples in both models, met against the 99% target, with
        the peak refined on a half-sample grid (98.35% with the earlier
        parabola on three magnitudes). The exact maximum of :math:`|c|` gives
@@ -98,10 +98,10 @@ covers it at this revision. Test names refer to the front end's top-level list
      - Figures corrected in the plan. The parabola on three magnitudes was
        then replaced by a half-sample grid with a correction table.
      - ``make fe-tables-report``: worst bias on an ideal flat-band peak
-       0.0465 samples for the parabola, 0.0008 for the grid with its table.
-       Timing split of ``make fe-targets``: noise-free bursts within 0.002
+       0.0465 samples for the parabola, 0.0010 for the grid with its table.
+       Timing split of ``make fe-targets``: noise-free bursts within 0.003
        samples of the exact peak in both models, parabola up to 0.075 on
-       the worst data sample; timing accuracy 99.25%, met as for FR-1
+       the worst data sample; timing accuracy 99.20%, met as for FR-1
    * - FR-9
      - ENABLE cleared while a completion that pairs is in its entry or record
        step. If the completion went on, its push would put a record into the

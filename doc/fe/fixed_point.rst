@@ -129,8 +129,15 @@ from the correlation :math:`C(t-1)`, :math:`C(t)` and :math:`C(t+1)` that the
 candidate carries, and uses the three interpolator coefficients
 :math:`h_0, h_1, h_2` (``HalfCoef``, 16 bits, 15 fraction bits) and the
 correction table :math:`W` (``FractionCorrection``, 97 signed entries of
-magnitude below :math:`2^{10}`) of the design script. For this release
-:math:`(h_0, h_1, h_2) = (-6034, 22803, 16422)`.
+magnitude below :math:`2^{11}`) of the design script. For this release
+:math:`(h_0, h_1, h_2) = (-6252, 22816, 16204)`.
+
+The coefficients sum to exactly :math:`2^{15}`, so the interpolator has unity
+gain at DC. Three values that are equal after the shift below then give
+half-sample values equal to them, and a flat peak (equal values at the
+arrival and both neighbours, as a saturated correlator gives) has five equal
+magnitudes and reads :math:`f = 0`. With a gain above one both half-sample values would exceed the
+centre, and the tie rule below would place such a peak half a sample early.
 
 The three values are first shifted together, so that the CORDIC sees them
 near full scale and its truncation does not bias a weak peak, and so that the

@@ -146,15 +146,25 @@ CORDIC. A parabola through the largest of the three inner magnitudes and its
 two neighbours gives the vertex, and a table indexed by the vertex removes
 the bias that the grid leaves on an ideal peak (Doppler front end arithmetic,
 section "Refinement"). The interpolator is the least-squares half-sample
-delay over the flat 16 kHz band at 24 kHz, and the table inverts the grid's
-response to an ideal peak of that band. Both come from the design script, whose report
-(``make fe-tables-report``) gives a worst bias on that peak of 0.0465 samples
-for the parabola on three magnitudes, 0.0123 for the grid and 0.0008 with
-the table.
+delay over the flat 16 kHz band at 24 kHz with its taps held to a sum of one,
+and the table inverts the grid's response to an ideal peak of that band. Both
+come from the design script, whose report (``make fe-tables-report``) gives a
+worst bias on that peak of 0.0465 samples for the parabola on three
+magnitudes, 0.0182 for the grid and 0.0010 with the table.
 
-The refinement was chosen on the timing split of ``make fe-targets``, which
-refines the 2,000 bursts of the timing run at -9 dB and their noise-free twins
-with each option in the floating-point model. The noise column is the rms
+The unity gain at DC is there for flat peaks. Release 1.0 used the
+unconstrained least-squares taps, whose gain at DC is 1.013. On a flat peak
+(the arrival and both neighbours equal after the normalizing shift, as a
+saturated correlator gives) both half-sample values then exceed the centre,
+and the tie rule takes the early one, so the peak was placed half a sample
+early. With unity gain all five magnitudes are equal and the fraction is 0.
+The constraint raises the grid's own bias from 0.0123 to 0.0182 samples,
+which the table removes.
+
+The refinement was chosen, with the interpolator of release 1.0, on the timing
+split of ``make fe-targets``, which refines the 2,000 bursts of the timing run
+at -9 dB and their noise-free twins with each option in the floating-point
+model. The noise column is the rms
 difference between a burst and its twin at the first data sample, which is
 where most misses occur.
 
@@ -197,6 +207,10 @@ where most misses occur.
      - 0.020
      - 0.0895
 
+With the unity-gain interpolator of this release, the same split gives 99.05%
+for the uncorrected grid (noise-free worst 0.046, noise 0.0905) and 99.20%
+with its table (0.021, 0.0906).
+
 The parabola on magnitudes is biased by up to 0.075 samples on these bursts,
 and its table removes the bias but not its noise, which the complex values
 carry better. The five-point fit fails because the samples two away from the
@@ -220,7 +234,7 @@ The normalizing shift keeps the CORDIC's truncation, a few LSBs on magnitudes
 of about 1,600 at -9 dB, from biasing the vertex of a weak peak. Without it
 the timing run of ``make fe-targets`` placed 1,983 bursts of the bit-exact
 model within 0.25 samples, and with it 1,985, as many as the floating-point
-model.
+model (both with the interpolator of release 1.0).
 
 Flow control
 ------------

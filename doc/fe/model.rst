@@ -199,14 +199,11 @@ Results
 ~~~~~~~
 
 ``make fe-targets`` (run as ``scripts/fe_targets.py --jobs 3``, fixed seeds,
-856 s) gave the figures below at the reset values of the registers. All six
-targets were met. That run came before the right shift of large correlation
-values and the clamp of an off-centre vertex (Doppler front end arithmetic,
-section "Refinement"), which change only the fraction of an arrival time. The
-timing run was repeated on the models with both changes
-(``scripts/fe_targets.py --only timing``) and gave the same 1,985 of 2,000
-bursts. The other five targets do not use the fraction, and the timing split
-below was not repeated.
+1,176 s on the shared machine) gave the figures below at the reset values of
+the registers, on the models of this revision with the unity-gain
+interpolator. All six targets were met. Of the six, only the timing target
+uses the fraction of an arrival time, and it moved from 1,985 to 1,984 of
+2,000 bursts with the new interpolator and its table.
 
 .. list-table::
    :header-rows: 1
@@ -232,8 +229,8 @@ below was not repeated.
      - none
      - met
    * - timing at -9 dB
-     - 1,985 of 2,000 synced bursts (99.25%), 99th percentile of the worst
-       sample 0.242; floating-point model 99.25%
+     - 1,984 of 2,000 synced bursts (99.20%), 99th percentile of the worst
+       sample 0.240; floating-point model 99.20%
      - at least 99% within 0.25
      - met
    * - chain fidelity
@@ -276,7 +273,7 @@ parabola on three magnitudes, which placed 1,967 bursts (98.35%) within 0.25
 samples.
 
 The timing split of the same run divides the timing error into bias and
-noise. On noise-free bursts the refined peak times lie within 0.002 samples
+noise. On noise-free bursts the refined peak times lie within 0.003 samples
 of the band-limited maximum of :math:`|c|` in both models, and the worst data
 sample is set by the start rule, which leaves about :math:`K a^2` even with
 exact peak times.
@@ -289,28 +286,28 @@ exact peak times.
      - Peak time error, float, fixed
      - Worst sample from exact peaks
    * - :math:`-4 \cdot 10^{-3}`
-     - 0.021, 0.021
-     - 0.001, 0.001
+     - 0.023, 0.023
+     - 0.003, 0.003
      - 0.020
    * - :math:`-2 \cdot 10^{-3}`
-     - 0.007, 0.007
-     - 0.001, 0.001
+     - 0.008, 0.008
+     - 0.002, 0.002
      - 0.006
    * - 0
-     - 0.001, 0.001
-     - 0.001, 0.001
+     - 0.001, 0.002
+     - 0.001, 0.002
      - 0.000
    * - :math:`+2 \cdot 10^{-3}`
-     - 0.004, 0.004
-     - 0.001, 0.002
+     - 0.004, 0.003
+     - 0.001, 0.001
      - 0.002
    * - :math:`+4 \cdot 10^{-3}`
-     - 0.015, 0.014
-     - 0.002, 0.002
+     - 0.014, 0.013
+     - 0.001, 0.001
      - 0.013
    * - all 9 values
-     - 0.021, 0.021
-     - 0.002, 0.002
+     - 0.023, 0.023
+     - 0.003, 0.003
      - 0.020
 
 .. list-table:: Timing split at -9 dB, 2,000 bursts against their noise-free twins
@@ -322,14 +319,14 @@ exact peak times.
      - Noise rms, first sample, last sample, peak time
      - Within 0.25 on noise alone
    * - floating-point
-     - 99.25%
-     - 0.021, 0.0054
-     - 0.0907, 0.0508, 0.0721
+     - 99.20%
+     - 0.021, 0.0055
+     - 0.0906, 0.0508, 0.0721
      - 99.25%
    * - bit-exact
-     - 99.25%
-     - 0.021, 0.0054
-     - 0.0907, 0.0508, 0.0721
+     - 99.20%
+     - 0.021, 0.0055
+     - 0.0906, 0.0508, 0.0721
      - 99.25%
 
 The miss that is left is noise. The noise on a peak time is close to that of

@@ -383,8 +383,16 @@ outcome into ``expected.txt``.
        reference scan skips a candidate and the candidate store fills
      - FR-3
    * - saturated_pair
-     - Two saturated plateaus pair, so every magnitude of the half-sample grid
-       is equal and the fraction of each arrival time is 0
+     - Two saturated plateaus pair. The magnitude at each arrival equals the
+       one after it, so the vertex is clamped half a sample late
+     - FR-4
+   * - saturated_flat_pair
+     - Two saturated plateaus pair with a first replica entry of (-1, -1), so
+       the arrival and both neighbours are equal after the normalizing shift
+       (a flat peak). The generator requires the model's header to give a
+       fraction of 0 for :math:`T_1`, a step of exactly 1 and :math:`a = 0`,
+       and every m_bb beat is compared with the model. The interpolator of
+       release 1.0 gave :math:`T_1` half a sample early here
      - FR-4
 
 In every test with bursts IRQ_ENABLE is 0x1F, so that the final read of

@@ -309,36 +309,39 @@ def test_normalization_by_hand():
 
 
 def test_half_sample_values_by_hand():
-    assert fm.tables()["half_coef"] == [-6034, 22803, 16422]
-    # late I: -6034 * 1000 + 22803 * 3000 + 16422 * 2000 = 95219000, plus 2^14, >> 15 gives 2906
-    # early Q: 16422 * -200 + 22803 * 500 - 6034 * 100 = 7513700, plus 2^14, >> 15 gives 229
+    assert fm.tables()["half_coef"] == [-6252, 22816, 16204]
+    # late I: -6252 * 1000 + 22816 * 3000 + 16204 * 2000 = 94604000, plus 2^14, >> 15 gives 2887
+    # early Q: 16204 * -200 + 22816 * 500 - 6252 * 100 = 7542000, plus 2^14, >> 15 gives 230
     early, late = fm.half_samples((1000, -200), (3000, 500), (2000, 100))
-    assert late == (2906, 435) and early == (2221, 229)
-    # the coefficients sum to 33191 / 32768, so three full-scale values clamp to 18 bits
+    assert late == (2887, 436) and early == (2202, 230)
+    # the coefficients sum to exactly 2^15, so three equal values give that value on both sides
     assert fm.half_samples((131071, 0), (131071, 0), (131071, 0)) == ((131071, 0), (131071, 0))
     assert fm.half_samples((-131072, 5), (-131072, 5), (-131072, 5)) == ((-131072, 5), (-131072, 5))
 
 
 @pytest.mark.parametrize("grid, vertex, fraction", [
-    # centre 0: 10 * 2^15 // 60 = 5461, bin 10 adds 503
-    ([100, 180, 200, 190, 120], 5461, 5964),
-    # centre 0 and p < 0: -(45 * 2^15 // 110), bin 26 takes 787 off
-    ([100, 195, 200, 150, 60], -13405, -14192),
-    # centre -1/2: -2^15 + 100 * 2^15 // 240, bin 37
-    ([100, 210, 200, 150, 90], -19115, -19493),
-    # equal half-sample magnitudes take the early one: -2^15 + 110 * 2^15 // 240, bin 34
-    ([90, 205, 200, 205, 90], -17750, -18264),
-    # centre +1/2 with q = 10: 15 * 2^15 // 10 clamps to 2^14, bin 96 takes 778 off
-    ([50, 100, 120, 130, 135], 49152, 48374),
-    # q < 0 beside an off-centre maximum clamps towards the larger side, bin 96 takes 778 off
-    ([50, 100, 120, 130, 145], 49152, 48374),
+    # centre 0: 10 * 2^15 // 60 = 5461, bin 10 adds 668
+    ([100, 180, 200, 190, 120], 5461, 6129),
+    # centre 0 and p < 0: -(45 * 2^15 // 110), bin 26 takes 1194 off
+    ([100, 195, 200, 150, 60], -13405, -14599),
+    # centre -1/2: -2^15 + 100 * 2^15 // 240, bin 37 takes 796 off
+    ([100, 210, 200, 150, 90], -19115, -19911),
+    # equal half-sample magnitudes above the centre take the early one: -2^15 + 110 * 2^15 // 240,
+    # bin 34 takes 974 off
+    ([90, 205, 200, 205, 90], -17750, -18724),
+    # centre +1/2 with q = 10: 15 * 2^15 // 10 clamps to 2^14, bin 96 takes 1270 off
+    ([50, 100, 120, 130, 135], 49152, 47882),
+    # q < 0 beside an off-centre maximum clamps towards the larger side, bin 96 takes 1270 off
+    ([50, 100, 120, 130, 145], 49152, 47882),
     # q = 0 at the centre, bin 0 holds 0
     ([100, 150, 150, 150, 100], 0, 0),
+    # a flat grid reads the centre
+    ([150, 150, 150, 150, 150], 0, 0),
 ])
 def test_grid_fraction_by_hand(grid, vertex, fraction):
     table = fm.tables()["correction"]
     assert (table[0], table[10], table[26], table[34], table[37], table[64], table[96]) == \
-        (0, 503, 787, 514, 378, 0, -778)
+        (0, 668, 1194, 974, 796, 0, -1270)
     assert fm.grid_vertex(grid) == vertex
     assert fm.grid_fraction(grid) == fraction
 
@@ -346,7 +349,7 @@ def test_grid_fraction_by_hand(grid, vertex, fraction):
 def test_refined_time_from_time_and_fraction():
     assert fm.refine(fm.Entry(5, -19493, 0, 0)) == 5 * 65536 - 19493
     assert fm.refine(fm.Entry(0, -1, 0, 0)) == fm.MASK48
-    assert fm.refine(fm.Entry(fm.MASK32, 48374, 0, 0)) == ((fm.MASK32 << 16) + 48374) & fm.MASK48
+    assert fm.refine(fm.Entry(fm.MASK32, 47882, 0, 0)) == ((fm.MASK32 << 16) + 47882) & fm.MASK48
     # the correction never carries a fraction past three quarters of a sample
     assert max(abs(fm.correct(u)) for u in range(-3 << 14, (3 << 14) + 1)) < 3 << 14
 
@@ -358,22 +361,38 @@ def refinement_grid(before, at, after):
 
 
 @pytest.mark.parametrize("values, centre, vertex, fraction", [
-    # late neighbour one CORDIC step above the late half-sample value: vertex clamped
-    (((29215, 10392), (36935, 11989), (36935, -11989)), 1, 49152, 48374),
-    # the same with q = -2 keeps the clamp, so one LSB does not move the time
-    (((29215, 10488), (36935, 11989), (36935, -11989)), 1, 49152, 48374),
+    # late neighbour one CORDIC step above the late half-sample value, q = 4: vertex clamped
+    (((29215, 10392), (36935, 10537), (36935, -10537)), 1, 49152, 47882),
+    # the same with q = -4 keeps the clamp, so one LSB does not move the time
+    (((29215, 10324), (36935, 10537), (36935, -10537)), 1, 49152, 47882),
     # values of 2^16 and more are shifted right, so a peak half way to t + 1 reads half a sample
     (((131000, 0), (131071, 0), (131071, 0)), 1, 32768, 32768),
-    # equal neighbours: equal half-sample magnitudes above the centre take the early one
-    (((49000, 0), (50000, 0), (49000, 0)), -1, -22864, -23023),
+    # equal neighbours below the centre: both half-sample values stay below it
+    (((49000, 0), (50000, 0), (49000, 0)), 0, 0, 0),
     # the largest normalizing shift, 15
-    (((0, 0), (1, 1), (0, 1)), 0, 14714, 15464),
+    (((0, 0), (1, 1), (0, 1)), 0, 14451, 15636),
 ])
 def test_refinement_corners(values, centre, vertex, fraction):
     grid = refinement_grid(*values)
     assert fm.grid_centre(grid) == centre
     assert fm.grid_vertex(grid) == vertex
     assert fm.peak_fraction(*values) == fraction
+
+
+@pytest.mark.parametrize("value", [
+    (131071, 131071), (-131072, -131072), (131071, 0), (-131072, 5), (50000, 0), (-70000, 90000),
+    (1, -1), (0, 0),
+])
+def test_flat_peak_reads_zero(value):
+    # a saturated correlator gives equal values at the arrival and both neighbours
+    import fe_float as ff
+    early, late = fm.half_samples(*fm.normalize(value, value, value))
+    assert early == late == fm.normalize(value, value, value)[1]
+    grid = refinement_grid(value, value, value)
+    assert len(set(grid)) == 1
+    assert fm.grid_centre(grid) == 0
+    assert fm.peak_fraction(value, value, value) == 0
+    assert ff.peak_fraction(*[complex(*value)] * 3) == 0.0
 
 
 # bias of the refinement on an ideal peak of the flat 16 kHz band sampled at 24 kHz,

@@ -53,6 +53,7 @@ class Scene:
     stall_cuts: dict = field(default_factory=dict)
     enable_cuts: dict = field(default_factory=dict)
     reference_delay: float = None
+    expected_header: dict = None
     rng: np.random.Generator = None
 
     def __post_init__(self):
@@ -605,6 +606,18 @@ def check_references(scene, entries):
                              f"at {peak:.2f} with a {truth_scale:+.5f}")
 
 
+def check_header(scene, entries):
+    """The model's header fields that a test fixes, on every burst it outputs."""
+    for entry in entries:
+        if entry.outcome != "burst":
+            continue
+        fields = {"fraction": entry.beats[2] >> 16, "step": entry.beats[3], "scale": entry.beats[4]}
+        for name, want in scene.expected_header.items():
+            if fields[name] != want:
+                raise SceneError(f"the model gives a header {name} of 0x{fields[name]:x} where the test "
+                                 f"needs 0x{want:x}")
+
+
 def generate(scene, folder):
     folder.mkdir(parents=True, exist_ok=True)
     stimulus = None
@@ -618,6 +631,8 @@ def generate(scene, folder):
             raise SceneError("the stimulus or a register read differs between outcomes")
         if scene.reference_delay is not None and not worlds:
             check_references(scene, entries)
+        if scene.expected_header is not None and not worlds:
+            check_header(scene, entries)
         worlds.append(expected_world(scene, entries, counters, irq))
         summary.append((outcome, len(entries), counters, irq, [e.outcome for e in entries]))
     (folder / "stimulus.txt").write_text("\n".join(stimulus) + "\n")
@@ -1597,6 +1612,30 @@ def t_saturated_pair(scene):
         scene.samples(np.zeros(gap * fs.DECIMATION, dtype=np.int64), 400)
     finish(scene)
     expect_syncs(scene, 1)
+
+
+@test
+def t_saturated_flat_pair(scene):
+    # Two saturated plateaus pair as in saturated_pair, but the first replica entry is (-1, -1),
+    # so the last step onto each plateau adds a fraction of an LSB of the correlation. The
+    # arrival and both neighbours are then equal once normalized, a flat peak that reads a
+    # fraction of zero, and the pair gives a step of exactly one.
+    plateau = 1024 + 32
+    gap = 1024 + 64
+    scene.write("FORMAT_L0", 32)
+    scene.write("FORMAT_N0", 64)
+    saturating_setup(scene, plateau + gap)
+    scene.write("CTRL", 0)
+    scene.write("REPLICA_ADDR", 0)
+    scene.write("REPLICA_DATA", 0xFFFF)
+    scene.write("THRESHOLD", 0xFF00)
+    scene.write("CTRL", 1)
+    for _ in range(2):
+        scene.samples(np.full(plateau * fs.DECIMATION, 32767), 400)
+        scene.samples(np.zeros(gap * fs.DECIMATION, dtype=np.int64), 400)
+    finish(scene)
+    expect_syncs(scene, 1)
+    scene.expected_header = {"fraction": 0, "step": 1 << 30, "scale": 0}
 
 
 def build_scene(name, seed):
