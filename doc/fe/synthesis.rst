@@ -22,7 +22,9 @@ netlist timing report is negative. At this revision both are met.
 Results
 -------
 
-The figures below were measured by ``make synth-fe`` at the default effort.
+The figures below were measured by ``make synth-fe`` at the default effort on
+the RTL of release 1.0.1 (the first of the runs in section "CORDIC
+iteration").
 
 .. list-table:: Front end at the slow corner
    :header-rows: 1
@@ -30,22 +32,20 @@ The figures below were measured by ``make synth-fe`` at the default effort.
    * - Figure
      - Value
    * - cells (macros included)
-     - 85,635
+     - 88,787
    * - registers
-     - 14,841
+     - 15,100
    * - area
-     - 2.51 mm² (macros 1.14 mm²)
+     - 2.55 mm² (macros 1.14 mm²)
    * - worst setup slack, layout estimate
-     - +0.46 ns (``paddr`` to ``pslverr``)
+     - +0.73 ns
    * - worst setup slack, netlist timing report
-     - +0.31 ns
+     - +0.47 ns
    * - total negative slack, netlist timing report
      - 0
    * - timed endpoints
-     - 15,250
+     - 15,509
    * - endpoints with negative slack
-     - 0
-   * - endpoints with less than +0.3 ns
      - 0
 
 .. list-table:: Area and slack by unit
@@ -58,42 +58,42 @@ The figures below were measured by ``make synth-fe`` at the default effort.
      - Worst slack (ns)
    * - ddc
      - ``enm_fe_ddc``
-     - 12,876
-     - 211,690
-     - +0.45
+     - 13,126
+     - 214,223
+     - +1.27
    * - ring
      - ``enm_fe_ring``
-     - 1,271
-     - 1,086,703
-     - +1.85
+     - 1,279
+     - 1,086,878
+     - +2.05
    * - corr
      - ``enm_fe_corr``
-     - 13,111
-     - 274,225
-     - +0.36
+     - 13,018
+     - 273,531
+     - +0.47
    * - sync
      - ``enm_fe_sync``
-     - 36,695
-     - 612,808
-     - +0.69
+     - 36,943
+     - 614,937
+     - +0.79
    * - resamp
      - ``enm_fe_resamp``
-     - 16,772
-     - 243,347
-     - +0.47
+     - 16,771
+     - 243,497
+     - +0.51
    * - out
      - ``enm_fe_out``
-     - 3,520
-     - 54,465
-     - +0.72
+     - 3,750
+     - 56,430
+     - +1.10
    * - control
      - ``enm_fe_control``
-     - 3,480
-     - 57,678
-     - +0.85
+     - 3,865
+     - 61,581
+     - +0.92
 
 The worst slack of a unit is that of the paths that end in it. Output ports
-have at least +0.47 ns in the netlist report, and the top level adds 22 cells.
+have at least +0.75 ns in the netlist report.
 
 .. list-table:: SRAM macros
    :header-rows: 1
@@ -121,31 +121,31 @@ have at least +0.47 ns in the netlist report, and the top level adds 22 cells.
      - Start
      - End
      - Logic between
-   * - +0.36
-     - ``u_corr/u_mac.prod_iq_q[1]``
-     - ``u_corr/u_mac.term_q_q[23]``
-     - 25-bit difference of two products
-   * - +0.45
-     - ``u_ddc/u_mixer.x_q[14]``
-     - ``u_ddc/u_mixer.y_q[19]``
-     - one 20-bit iteration of the CORDIC
    * - +0.47
+     - ``u_corr/u_metric.mul_b_q[1]``
+     - ``u_corr/u_metric.quarter_ll_q[17]``
+     - 9 x 9 quarter product of the metric
+   * - +0.51
      - ``u_sync/u_queue.slots[0][180]``
-     - ``u_resamp/win_next[31]``
+     - ``u_resamp/win_next[30]``
      - record start less 4 into the window count
-   * - +0.69
-     - ``u_sync/u_calc.u_cordic.y_q[11]``
-     - ``u_sync/u_calc.u_cordic.x_q[19]``
-     - one 20-bit iteration of the CORDIC
-   * - +0.72
-     - ``u_out/u_rotator.iter_q[3]``
-     - ``u_out/u_rotator.step_negated_q[27]``
-     - angle table read
-   * - +0.85
-     - ``paddr[10]``
-     - ``u_control/counter_q[20]``
+   * - +0.79
+     - ``u_sync/u_calc.u_mul.placed_valid_q``
+     - ``u_sync/u_calc.u_mul.g_segment[2].part_q[19]``
+     - partial product placed into a 20-bit segment
+   * - +0.92
+     - ``paddr[2]``
+     - ``u_control/formats_q[326]``
      - APB decode
-   * - +1.85
+   * - +1.10
+     - ``u_out/u_rotator.z_negative_q``
+     - ``u_out/u_rotator.z_negative_q``
+     - CORDIC angle half sum and its sign
+   * - +1.27
+     - ``u_ddc/u_filter.product_valid``
+     - ``u_ddc/u_filter.acc_i_low[18]``
+     - filter accumulator low half
+   * - +2.05
      - ``u_resamp/u_fetch.next_count[1]``
      - ring macro ``A_WEN``
      - slot arbitration
@@ -153,15 +153,16 @@ have at least +0.47 ns in the netlist report, and the top level adds 22 cells.
 Effort
 ------
 
-``make synth-fe SYN_EFFORT=high`` on the same RTL also met both figures, with
-+0.15 ns in the netlist report (``u_sync/u_calc.state`` to
+On the RTL of release 1.0, ``make synth-fe SYN_EFFORT=high`` also met both
+figures, with +0.15 ns in the netlist report (``u_sync/u_calc.state`` to
 ``u_sync/u_calc.start_low_q``, the state-decoded operand select ahead of a
 24-bit add), +0.80 ns in the layout estimate and 0.4% more area. Before the
 second round of changes below, the high effort gave −0.64 ns and 17 endpoints
 below zero in the netlist report, against −0.58 ns and 21 endpoints at the
 default effort, and failed on other paths (the tap and metric products rather
 than the wide sums). The higher effort therefore buys layout estimate, not
-netlist report, and the default effort stays.
+netlist report, and the default effort stays. On release 1.0.1 the high
+effort misses by 0.18 ns on two endpoints (section "CORDIC iteration").
 
 Changes for timing
 ------------------
@@ -380,6 +381,63 @@ change the ring test, from the ring's newest count through the age compare
 and the drop decision, drove the load enable of 35 registers, and one run gave
 −0.32 ns in the netlist report on ``u_ring/newest_q[0]`` to
 ``u_resamp/samp_data[5]``.
+
+CORDIC iteration
+----------------
+
+The x and y iteration of ``enm_fe_cordic`` was a 20-bit ripple in the netlist
+of all three users, and its slack moved between −0.26 ns (output unit) and
++0.55 ns between builds with no change of its RTL. Each of the four adds of an
+iteration (x and y, both directions) is now split into 10-bit halves in carry
+select: the upper half is formed with and without a carry, and the carry of
+the lower half chooses. The half sums are kept nets, so that synthesis cannot
+join them into one ripple again, and the direction still chooses between the
+finished sums last. The CORDIC's own testbench and every top-level test pass
+bit for bit, and the CORDIC still takes 17 cycles.
+
+``make synth-fe`` was run three times at the default effort and 3 jobs, once
+with one job and once at ``SYN_EFFORT=high`` on the same RTL. The slack of an
+iteration is the worst over the endpoints ``x_q`` and ``y_q`` of each CORDIC,
+from its own registers.
+
+.. list-table:: Slack of the CORDIC iteration by build (ns)
+   :header-rows: 1
+
+   * - Build
+     - ddc
+     - out
+     - sync
+     - Design, netlist report
+   * - default effort, 3 jobs, runs 1 to 3
+     - +2.59
+     - +2.77
+     - +2.67
+     - +0.47, all three runs equal
+   * - default effort, 1 job
+     - +2.59
+     - +2.77
+     - +2.67
+     - +0.47
+   * - high effort, 3 jobs
+     - +2.33
+     - +2.17
+     - +2.49
+     - −0.18, 2 endpoints below zero
+   * - release 1.0, default effort
+     - +0.45
+     - +0.45, −0.26 in one run
+     - +0.69
+     - +0.45
+
+At the default effort the three runs and the run with one job gave the same
+netlist (88,787 cells), so the figures above come from the RTL and not from
+the build. The sync unit's CORDIC has one more path into ``y_q``, the load of
+an operand selected by the refinement's magnitude index, at +1.59 ns. The high
+effort is not the project's setting (section "Effort"). Its two failing
+endpoints are a square of the correlator's window energy (−0.18 ns, unchanged
+RTL) and the registered angle sign of the output unit's CORDIC, ``z_negative_q``
+(−0.08 ns), whose 16-bit half sum is not part of this change. The x and y
+iteration keeps more than 2.1 ns in every build.
 
 Layout and netlist checks
 -------------------------

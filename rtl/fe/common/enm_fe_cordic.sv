@@ -126,18 +126,48 @@ module enm_fe_cordic
   end
 
   // datapath, both directions formed and the sign choosing between them last
-  logic signed [WideW-1:0] x_up;
-  logic signed [WideW-1:0] x_down;
-  logic signed [WideW-1:0] y_up;
-  logic signed [WideW-1:0] y_down;
+  localparam int unsigned LowW = WideW / 2;
+  localparam int unsigned HighW = WideW - LowW;
+  localparam int unsigned Adders = 4;
+  localparam int unsigned AddXUp = 0;
+  localparam int unsigned AddXDown = 1;
+  localparam int unsigned AddYUp = 2;
+  localparam int unsigned AddYDown = 3;
+
+  logic [WideW-1:0] add_a[Adders];
+  logic [WideW-1:0] add_b[Adders];
+  logic add_carry[Adders];
+  logic [WideW-1:0] add_sum[Adders];
   logic [PhaseW-1:0] z_addend;
 
-  assign x_up = x_q - y_shift;
-  assign y_up = y_q + x_shift;
-  assign x_down = x_q + y_shift;
-  assign y_down = y_q - x_shift;
-  assign z_addend = turn_up ? step_negated_q : step_angle_q;
-  assign z_low_sum = {1'b0, z_low_q} + {1'b0, z_addend[HalfW-1:0]};
+  assign add_a[AddXUp] = x_q;
+  assign add_b[AddXUp] = ~y_shift;
+  assign add_carry[AddXUp] = 1'b1;
+  assign add_a[AddXDown] = x_q;
+  assign add_b[AddXDown] = y_shift;
+  assign add_carry[AddXDown] = 1'b0;
+  assign add_a[AddYUp] = y_q;
+  assign add_b[AddYUp] = x_shift;
+  assign add_carry[AddYUp] = 1'b0;
+  assign add_a[AddYDown] = y_q;
+  assign add_b[AddYDown] = ~x_shift;
+  assign add_carry[AddYDown] = 1'b1;
+
+  // Each add is split into carry-select halves, and the nets are kept so that synthesis
+  // does not merge the halves back into one 20-bit ripple, which missed timing in some builds.
+  for (genvar k = 0; k < Adders; k++) begin : g_add
+    (* keep *) logic [LowW:0] low_sum;
+    (* keep *) logic [HighW-1:0] high_sum;
+    (* keep *) logic [HighW-1:0] high_sum_carry;
+
+    assign low_sum = {1'b0, add_a[k][LowW-1:0]} + {1'b0, add_b[k][LowW-1:0]} + (LowW + 1)'(add_carry[k]);
+    assign high_sum = add_a[k][WideW-1:LowW] + add_b[k][WideW-1:LowW];
+    assign high_sum_carry = add_a[k][WideW-1:LowW] + add_b[k][WideW-1:LowW] + 1'b1;
+    assign add_sum[k] = {low_sum[LowW] ? high_sum_carry : high_sum, low_sum[LowW-1:0]};
+  end
+
+  assign z_addend   = turn_up ? step_negated_q : step_angle_q;
+  assign z_low_sum  = {1'b0, z_low_q} + {1'b0, z_addend[HalfW-1:0]};
   assign z_high_sum = z_high_q + z_addend[PhaseW-1:HalfW] + HalfW'(z_carry_q);
 
   always_ff @(posedge clk) begin
@@ -148,8 +178,8 @@ module enm_fe_cordic
       z_high_q <= z_load[PhaseW-1:HalfW];
       z_carry_q <= 1'b0;
     end else if (run_q) begin
-      x_q <= turn_up ? x_up : x_down;
-      y_q <= turn_up ? y_up : y_down;
+      x_q <= turn_up ? add_sum[AddXUp] : add_sum[AddXDown];
+      y_q <= turn_up ? add_sum[AddYUp] : add_sum[AddYDown];
       z_low_q <= z_low_sum[HalfW-1:0];
       z_high_q <= z_high_sum;
       z_carry_q <= z_low_sum[HalfW];
