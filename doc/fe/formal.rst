@@ -459,8 +459,8 @@ give no trace from reset for them. The simulation gives one.
    * - queue refuses a pairing on a full queue even when the head leaves in
        the same cycle
      - ``count`` fails (``f_push_outcome``)
-     - not caught: no top-level or sync unit test pairs in the cycle the
-       resampler takes the head of a full queue
+     - ``sync_full_take`` (``make test-fe-sync``): no record queued where the
+       model queues one, ``a_busy_full``
    * - no ``ev_cut_queue`` for a record dropped from a queue of one
      - ``count`` fails (``f_queue_depth``)
      - ``enable_queued``: ``a_model_depth``, ``a_queue_count``
@@ -502,9 +502,7 @@ Not covered
 - Whether a record waiting behind a burst starts within a bound. That wait
   depends on the burst before it, its ring data and ``m_bb``.
 - The tightness of the bounds. No proof shows a run that reaches 594, 595, 18
-  or 19 cycles, and the proofs show no trace from reset for any property.
-- The pairing that meets a full queue in the cycle its head leaves is covered
-  by the proof only, because no test reaches it.
+  or 19 cycles.
 
 Ring rule and count compares
 ----------------------------

@@ -562,6 +562,12 @@ review.
        the next cluster pairs with the oldest of the eight entries, so the
        record is made and the new cluster is not stored.
      - FR-14
+   * - sync_full_take
+     - Two records wait with the sink closed, and the testbench raises ready
+       in the cycle of the third pairing's push, which the testbench requires
+       to meet a queue of two. The record is queued (a record, no BUSY), and
+       a fourth pairing with no take is dropped as BUSY.
+     -
 
 Not covered
 -----------
@@ -576,9 +582,9 @@ Not covered
 - The same-cycle clear tests rely on the event cycle being the same in every
   run from reset, as the specification states. Clears are placed only one
   cycle around the event cycle.
-- No test pairs in the cycle in which the resampler takes the head of a full
-  queue (the record must be queued), so that row of the specification's
-  corner cases is not checked at the top level.
+- The pairing that meets a full queue in the cycle the resampler takes the
+  head is tested in the sync unit testbench (``sync_full_take``) only, not
+  at the top level.
 
 Known issues
 ------------

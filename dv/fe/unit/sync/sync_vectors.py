@@ -52,10 +52,15 @@ class Stream:
         self.reopens = []
         self.pairings = []
         self.halted_pairings = []
+        self.take_armed = False
 
     # model hooks
 
     def occupancy(self, _count):
+        # an armed take pops the head in the cycle of the push, so the push finds room
+        if self.take_armed and self.queued:
+            self.queued.pop(0)
+            self.take_armed = False
         return len(self.queued)
 
     def listen(self, event):
@@ -148,6 +153,11 @@ class Stream:
     def sink(self, open_):
         self.sink_open = open_
         self.lines.append(f"sink {int(open_)}")
+
+    def take_at_push(self):
+        """The testbench takes the head of the queue in the cycle of the next push."""
+        self.take_armed = True
+        self.lines.append("take_at_push")
 
     def drain(self):
         self.queued = []
@@ -358,6 +368,25 @@ def case_busy_drop(folder):
         chirp_pair(s, 30, 300, (n - 1.5) * 1e-3, [(0, 50000, 0.2 * n)], 30)
     s.drain()
     chirp_pair(s, 30, 300, 1e-3, [(0, 50000, 0.9)], 30)
+    s.quiet(20)
+    return s.write(folder)
+
+
+def case_full_take(folder):
+    # the third pairing meets a full queue in the cycle the head is taken and is queued, and the
+    # fourth, with no take, is dropped as BUSY
+    s = Stream("sync_full_take", count=91, seed=26)
+    s.config(span=16)
+    s.format(0, 300, 20, 100)
+    s.enable()
+    s.sink(False)
+    for n in range(2):
+        chirp_pair(s, 30, 300, (n - 0.5) * 1e-3, [(0, 50000, 0.3 * n)], 30)
+    s.take_at_push()
+    chirp_pair(s, 30, 300, 1e-3, [(0, 50000, 0.9)], 30)
+    chirp_pair(s, 30, 300, -1e-3, [(0, 50000, 1.2)], 30)
+    assert not s.take_armed and s.totals["record"] == 3 and s.totals["busy"] == 1, s.totals
+    s.drain()
     s.quiet(20)
     return s.write(folder)
 
@@ -610,6 +639,7 @@ CASES = [
     case_ageing,
     case_two_fit,
     case_busy_drop,
+    case_full_take,
     case_disable_queued,
     case_disable_completion,
     case_reopen,

@@ -140,8 +140,20 @@ module tb_sync;
     end
   end
 
+  // an armed take raises ready in the cycle of the next push, which must meet a full queue
+  logic take_armed = 1'b0;
+  int   takes_at_push = 0;
+
   always @(negedge clk) begin
     rec.ready = sink_open && ($urandom_range(99) < sink_percent);
+    if (rst_n && take_armed && dut.push) begin
+      if (ctrl.queue_depth != 2'(QueueDepth) || !rec.valid) begin
+        tb_error($sformatf("push with a take armed meets a queue of %0d", ctrl.queue_depth));
+      end
+      rec.ready  = 1'b1;
+      take_armed = 1'b0;
+      takes_at_push++;
+    end
   end
 
   function automatic void check_pending();
@@ -207,6 +219,7 @@ module tb_sync;
 
   task automatic finish_test();
     $display("%0d samples, %0d records checked, %0d cycles", samples_driven, records_seen, cycle);
+    if (takes_at_push != 0) $display("%0d heads taken in the cycle of a push", takes_at_push);
     $display("cycles per sample: shortest %0d, longest %0d, longest with a pairing %0d",
              busy_shortest, busy_longest, paired_longest);
     if (test_errors == 0) $display("TEST PASSED");
@@ -325,6 +338,8 @@ module tb_sync;
         seen_sync = 0;
         seen_busy = 0;
         seen_cut = 0;
+      end else if (word == "take_at_push") begin
+        take_armed = 1'b1;
       end else if (word == "sink") begin
         sink_open = values[0] != 0;
       end else if (word == "drain") begin
@@ -361,6 +376,7 @@ module tb_sync;
         if (expected.size() != 0) begin
           tb_error($sformatf("%0d expected records never delivered", expected.size()));
         end
+        if (take_armed) tb_error("a take armed at a push was never reached");
         break;
       end else begin
         tb_error($sformatf("unknown vector line: %s", line));
