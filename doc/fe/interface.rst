@@ -144,9 +144,10 @@ room from :math:`a + 20`.
 While STATUS bit 0 is set, the ring also waits with a sample while the
 correlator has not yet taken the previous baseband sample for processing. The
 correlator takes a sample when it has finished the one before, which needs
-about :math:`R + 40` cycles for a replica length :math:`R` and can wait for
-the sync unit, which spends about 500 cycles on each cluster completion
-(microarchitecture document, section "Cycle budget"). This wait cannot be
+at most :math:`R + 41` cycles for a replica length :math:`R`, and can wait for
+the sync unit, which spends at most 595 cycles on a cluster completion
+(microarchitecture document, section "Cycle budget"). The ring therefore
+holds a sample back for at most :math:`R + 636` cycles. This wait cannot be
 seen at the ports, so an exact test of which beats are kept either keeps
 STATUS bit 0 clear or spaces the baseband samples so that the correlator is
 idle when each one is offered.

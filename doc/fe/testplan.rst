@@ -394,6 +394,15 @@ outcome into ``expected.txt``.
        and every m_bb beat is compared with the model. The interpolator of
        release 1.0 gave :math:`T_1` half a sample early here
      - FR-4
+   * - corr_wait
+     - The longest replica, and three runs of 12 beats 40 cycles apart in
+       quiet input while detection is active, so the correlator's pending
+       sample holds the next one in the ring. The testbench measures the
+       longest wait of an offered sample on ``corr_ready`` and fails above
+       the bound of the interface specification (section "Converter
+       stream"), :math:`R + 636` cycles, or when no sample waits. A burst
+       follows, and no beat is dropped
+     -
 
 In every test with bursts IRQ_ENABLE is 0x1F, so that the final read of
 IRQ_STATUS also checks ``irq``.
@@ -578,7 +587,10 @@ Not covered
 - Which converter beats are kept is exact only while the correlator and the
   sync unit never hold the ring, so the overrun runs are placed where they
   are idle. The positions of the kept beats show at the ports only through
-  the data of a burst, which only the last run of overrun covers.
+  the data of a burst, which only the last run of overrun covers. The wait
+  itself is measured by ``corr_wait`` with the longest replica only, where
+  the correlator's own time dominates; no test holds a sample back behind a
+  cluster completion with a short replica.
 - The same-cycle clear tests rely on the event cycle being the same in every
   run from reset, as the specification states. Clears are placed only one
   cycle around the event cycle.

@@ -206,6 +206,18 @@ for :math:`R = 1024` against the 3,840 cycles of the input rate. With the
 correlator idle, a sample's result is valid :math:`R + 39` to :math:`R + 42`
 cycles after its write pulse, and the sync unit's ready can only add to this.
 
+While a sample waits in the pending register, ``corr_ready`` stays low and the
+ring holds the next sample back. The pending sample waits for the sample in
+work, at most :math:`R + 41` cycles, and for the output register, which the
+sync unit empties within one cluster completion (595 cycles at most), so the
+ring's wait is bounded by :math:`R + 636` cycles (interface specification,
+section "Converter stream"). The top-level test ``corr_wait`` measures it with
+:math:`R = 1{,}024` and runs of beats 40 cycles apart, which place a third
+sample behind a pending one. The longest wait was 934 cycles over 6 waits
+(``make test-fe``), against a bound of 1,660. With that replica the wait is
+set by the correlator's own time, and no test measures a wait behind a cluster
+completion with a short replica.
+
 Reset
 -----
 
