@@ -397,11 +397,13 @@ outcome into ``expected.txt``.
    * - corr_wait
      - The longest replica, and three runs of 12 beats 40 cycles apart in
        quiet input while detection is active, so the correlator's pending
-       sample holds the next one in the ring. The testbench measures the
-       longest wait of an offered sample on ``corr_ready`` and fails above
-       the bound of the interface specification (section "Converter
-       stream"), :math:`R + 636` cycles, or when no sample waits. A burst
-       follows, and no beat is dropped
+       sample holds the next one in the ring. The checker
+       ``enm_fe_wait_chk``, bound to the top in every RTL test, asserts the
+       bound of the interface specification (section "Converter stream"),
+       :math:`R + 636` cycles, on every wait of an offered sample on
+       ``corr_ready`` and prints the longest. With ``+CORR_WAIT`` (this
+       test only) it fails when no sample waited. A burst follows, and no
+       beat is dropped
      -
 
 In every test with bursts IRQ_ENABLE is 0x1F, so that the final read of

@@ -211,10 +211,12 @@ ring holds the next sample back. The pending sample waits for the sample in
 work, at most :math:`R + 41` cycles, and for the output register, which the
 sync unit empties within one cluster completion (595 cycles at most), so the
 ring's wait is bounded by :math:`R + 636` cycles (interface specification,
-section "Converter stream"). The top-level test ``corr_wait`` measures it with
-:math:`R = 1{,}024` and runs of beats 40 cycles apart, which place a third
-sample behind a pending one. The longest wait was 934 cycles over 6 waits
-(``make test-fe``), against a bound of 1,660. With that replica the wait is
+section "Converter stream"). The checker ``enm_fe_wait_chk``, bound to the
+top, asserts that bound on every wait in every top-level test and prints the
+longest wait. The test ``corr_wait`` drives it with :math:`R = 1{,}024` and
+runs of beats 40 cycles apart, which place a third sample behind a pending
+one. The longest wait was 934 cycles over 6 waits (``make test-fe``), against
+a bound of 1,660. With that replica the wait is
 set by the correlator's own time, and no test measures a wait behind a cluster
 completion with a short replica.
 

@@ -8,3 +8,4 @@ enm_fe_out_chk.sv
 enm_fe_sync_chk.sv
 enm_fe_sync_hist_chk.sv
 enm_fe_records_chk.sv
+enm_fe_wait_chk.sv

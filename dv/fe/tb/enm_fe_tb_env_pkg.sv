@@ -39,9 +39,6 @@ package enm_fe_tb_env_pkg;
     longint rate_first_cycle = -1;
     longint rate_spacing_max;
     longint rate_beats;
-    longint limit_corr_wait = -1;
-    longint corr_wait_max = 0;
-    longint corr_waits = 0;
 
     function new(sys_vif_t sys_port, apb_vif_t apb_port, adc_vif_t adc_port, bb_vif_t bb_port);
       sys = sys_port;
@@ -386,11 +383,6 @@ package enm_fe_tb_env_pkg;
       return 1;
     endfunction
 
-    function automatic void corr_wait(longint cycles);
-      corr_waits++;
-      if (cycles > corr_wait_max) corr_wait_max = cycles;
-    endfunction
-
     function automatic bit set_target(string line);
       string  word;
       string  name;
@@ -403,7 +395,6 @@ package enm_fe_tb_env_pkg;
           limit_rate = limit;
           rate_first_cycle = sys.cycle;
         end
-        "corr_wait": limit_corr_wait = limit;
         default: return 0;
       endcase
       return 1;
@@ -528,18 +519,6 @@ package enm_fe_tb_env_pkg;
         end
         if (rate_first_cycle >= 0 && seen.ending == EndLast && seen.cycle[0] > rate_first_cycle)
           rate_bursts++;
-      end
-      if (limit_corr_wait >= 0) begin
-        if (corr_waits == 0) tb_error("correlator wait: the ring never held a sample back");
-        else
-          tb_note($sformatf(
-                  "correlator wait: %0d cycles worst over %0d waits, bound %0d: %s",
-                  corr_wait_max,
-                  corr_waits,
-                  limit_corr_wait,
-                  corr_wait_max <= limit_corr_wait ? "met" : "EXCEEDED"
-                  ));
-        if (corr_wait_max > limit_corr_wait) tb_error("correlator wait above its bound");
       end
       if (limit_latency >= 0) begin
         if (latency_bursts == 0) tb_error("header latency target: no burst measured");

@@ -40,18 +40,6 @@ module enm_fe_tb_top;
   string test_name;
   string folder;
 
-  // longest run of cycles in which the ring holds an offered sample back for the correlator
-  longint corr_wait_run = 0;
-
-  always @(posedge clk) begin
-    if (sys.rst_n && dut.bb_if.valid && !dut.stat_if.corr_ready) begin
-      corr_wait_run++;
-    end else begin
-      if (env != null && corr_wait_run != 0) env.corr_wait(corr_wait_run);
-      corr_wait_run = 0;
-    end
-  end
-
   initial begin
     sys.rst_n = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "unnamed";

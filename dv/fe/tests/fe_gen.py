@@ -1614,22 +1614,16 @@ def t_saturated_pair(scene):
     expect_syncs(scene, 1)
 
 
-def corr_wait_bound(length):
-    # the sample in work (R + 41 cycles) and one cluster completion of the sync unit (595)
-    return length + 41 + 595
-
-
 @test
 def t_corr_wait(scene):
     # Detection on with the longest replica, and short runs of 12 beats 40 cycles apart in quiet
     # input. The third baseband sample of a run is offered while the second waits in the
     # correlator's pending register behind the first, so the ring holds it back for most of a
     # correlation. The next beat comes 2,400 cycles later, so no beat is dropped, and a burst
-    # follows.
+    # follows. The wait checker measures the wait against its bound.
     setup = make_setup(1024)
     configure(scene, setup)
     lead_in(scene, setup, gap=400)
-    scene.tb(f"target corr_wait {corr_wait_bound(1024)}")
     for _ in range(3):
         scene.samples(np.round(scene.rng.standard_normal(12) * 256), 40)
         gaps = np.full(64, 400)
