@@ -84,8 +84,8 @@ Units and sizes
        about 50%
 
 Hold is repaired after the clock tree and again after global routing with a
-margin of 0.2 ns. The repair after the clock tree adds between 192
-(``enm_fe_ring``) and 5,246 (``enm_fe_sync``) hold buffers per unit, most of
+margin of 0.2 ns. The repair after the clock tree adds between 174
+(``enm_fe_control``) and 5,403 (``enm_fe_sync``) hold buffers per unit, most of
 them at registers that take a unit input, whose minimum delay of 0.521 ns is
 counted from the clock at the port.
 
@@ -103,22 +103,31 @@ Results
 -------
 
 The tables below were printed by ``make layout-report-fe`` at the end of one
-run of ``make pnr-fe`` on the revision whose RTL this document describes
-(synthesis of 88,117 cells, the seven layouts two at a time with three threads
-each, then the block timing). Every unit is routed with no router violation and
-no unrouted net, holds the macros it must hold, and meets setup and hold at
-both corners at 10.417 ns. The cell count includes the buffers, hold buffers
-and clock-tree cells of layout, and leaves out fill and tap cells. The area is
+run of the steps of ``make pnr-fe`` on the RTL of release 1.0.1 (synthesis of
+88,787 cells from the copy of ``rtl/``, the seven layouts one after another
+with three threads each, then the block timing). The three units whose RTL
+changed in this release (``enm_fe_ddc``, ``enm_fe_sync`` and ``enm_fe_out``,
+through the CORDIC and the interpolator table) were laid out first, and the
+other four were laid out again from the same netlist, so that the block timing
+reads one run. Every unit is routed with no router violation and no unrouted
+net, holds the macros it must hold, and meets setup and hold at both corners
+at 10.417 ns. The cell count includes the buffers, hold buffers and
+clock-tree cells of layout, and leaves out fill and tap cells. The area is
 that of the cells and macros, and the utilization is that area over the core
-area.
+area. Each layout took 89 to 165 seconds.
 
 The worst setup slack of a unit is often on a path from a port, timed with the
-port budget. In ``enm_fe_resamp`` (+0.568 ns) and ``enm_fe_control``
-(+1.106 ns) it is a recovery check from the reset tie net, which enters the
-unit through a port (see Known limits). The second table gives the worst path
-between registers or macros. In the block, the worst setup slack at the slow
-corner is the APB decode from ``paddr`` to ``pslverr`` (+0.942 ns), and the
-worst hold slack is a write data bit of the ring into its macro.
+port budget. In ``enm_fe_control`` (+0.943 ns, ``paddr`` to ``pslverr``) and
+``enm_fe_resamp`` (+1.034 ns, ``stat.newest`` to ``rd.req``) it is a path
+from an input port to an output port, which takes both port budgets. The
+second table gives the worst path between registers or macros. The CORDIC
+iterations no longer appear there: the worst register path of
+``enm_fe_out`` is now the CORDIC's angle sign (+4.150 ns), and that of
+``enm_fe_sync`` a divider step (+3.922 ns), where release 1.0 had a CORDIC
+iteration at +3.678 and +3.653 ns. In the block, the worst setup slack at the
+slow corner is the APB decode from ``paddr`` to ``pslverr`` (+0.820 ns), and
+the worst hold slack is a write data bit of the ring into its macro
+(+0.157 ns, fast).
 
 .. list-table:: Layout results (slacks in ns)
    :header-rows: 1
@@ -136,87 +145,87 @@ worst hold slack is a write data bit of the ring into its macro.
      - DRC
      - Unrouted
    * - ``enm_fe_ddc``
-     - 16,380
+     - 16,159
      - 0
-     - 722 x 722
-     - 236,569
-     - 50.4%
-     - +4.306
-     - +5.991
-     - +0.296
-     - +0.184
+     - 725 x 725
+     - 235,997
+     - 49.7%
+     - +4.062
+     - +5.879
+     - +0.265
+     - +0.192
      - 0
      - 0
    * - ``enm_fe_ring``
-     - 2,261
+     - 2,667
      - 4
      - 1900 x 1100
-     - 1,096,316
-     - 55.9%
-     - +3.154
-     - +3.687
-     - +0.214
-     - +0.177
+     - 1,100,412
+     - 56.1%
+     - +2.569
+     - +3.385
+     - +0.200
+     - +0.158
      - 0
      - 0
    * - ``enm_fe_corr``
-     - 15,101
+     - 14,981
      - 1
      - 900 x 850
-     - 290,398
-     - 42.0%
-     - +2.629
-     - +3.415
-     - +0.237
-     - +0.189
+     - 289,830
+     - 41.9%
+     - +2.714
+     - +3.452
+     - +0.235
+     - +0.191
      - 0
      - 0
    * - ``enm_fe_sync``
-     - 46,131
+     - 46,640
      - 0
-     - 1202 x 1202
-     - 684,399
-     - 50.4%
-     - +3.470
-     - +3.747
-     - +0.243
-     - +0.178
+     - 1204 x 1204
+     - 689,439
+     - 50.7%
+     - +3.342
+     - +3.690
+     - +0.244
+     - +0.181
      - 0
      - 0
    * - ``enm_fe_resamp``
-     - 20,243
+     - 20,170
      - 0
-     - 770 x 770
-     - 268,038
+     - 771 x 771
+     - 267,952
      - 49.7%
-     - +0.568
-     - +2.552
-     - +0.272
-     - +0.186
+     - +1.034
+     - +2.736
+     - +0.266
+     - +0.189
      - 0
      - 0
    * - ``enm_fe_out``
-     - 4,579
+     - 4,779
      - 0
-     - 383 x 383
-     - 62,145
-     - 52.1%
-     - +3.087
-     - +3.604
-     - +0.395
+     - 389 x 389
+     - 63,981
+     - 51.4%
+     - +3.162
+     - +3.634
+     - +0.386
      - +0.195
      - 0
      - 0
    * - ``enm_fe_control``
-     - 5,031
+     - 5,039
      - 0
-     - 403 x 403
-     - 69,100
-     - 51.9%
-     - +1.106
-     - +2.784
-     - +0.364
-     - +0.192
+     - 405 x 405
+     - 68,967
+     - 50.9%
+     - +0.943
+     - +2.707
+     - +0.325
+     - +0.189
      - 0
      - 0
 
@@ -230,74 +239,74 @@ worst hold slack is a write data bit of the ring into its macro.
      - End
    * - ``enm_fe_ddc``
      - setup, slow
-     - +4.306
-     - ``u_mixer.y_q[15]$_DFFE_PP_/Q``
-     - ``u_mixer.x_q[18]$_DFFE_PP_/D``
+     - +4.191
+     - ``u_filter.part_q[18]$_DFF_P_/Q``
+     - ``u_filter.product_q[31]$_DFF_P_/D``
    * - ``enm_fe_ddc``
      - hold, fast
-     - +0.184
-     - ``u_filter.acc_done$_SDFF_PP0_/Q``
-     - ``u_filter.done$_SDFF_PP0_/D``
+     - +0.192
+     - ``u_filter.acc_i_high[17]$_SDFF_PP0_/Q``
+     - ``u_filter.acc_i_high[17]$_SDFF_PP0_/D``
    * - ``enm_fe_ring``
      - setup, slow
-     - +3.154
-     - ``u_ram.g_macro.g_rows[3].g_cols[0].u_tile.g_1024x64.u_macro/A_DOUT[4]``
-     - ``u_ram.g_macro.tile_q[196]$_DFF_P_/D``
+     - +2.696
+     - ``u_ram.g_macro.g_rows[2].g_cols[0].u_tile.g_1024x64.u_macro/A_DOUT[35]``
+     - ``u_ram.g_macro.tile_q[163]$_DFF_P_/D``
    * - ``enm_fe_ring``
      - hold, fast
-     - +0.177
-     - ``hold_q[25]$_DFFE_PP_/Q``
-     - ``u_ram.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x64.u_macro/A_DIN[25]``
+     - +0.158
+     - ``hold_q[31]$_DFFE_PP_/Q``
+     - ``u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x64.u_macro/A_DIN[31]``
    * - ``enm_fe_corr``
      - setup, slow
-     - +3.377
-     - ``u_replica.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x16.u_macro/A_DOUT[8]``
-     - ``u_replica.g_macro.tile_q[8]$_DFF_P_/D``
+     - +3.364
+     - ``u_replica.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x16.u_macro/A_DOUT[3]``
+     - ``u_replica.g_macro.tile_q[3]$_DFF_P_/D``
    * - ``enm_fe_corr``
+     - hold, fast
+     - +0.191
+     - ``u_metric.mul_b_q[4]$_DFFE_PP_/Q``
+     - ``u_metric.mul_b_q[4]$_DFFE_PP_/D``
+   * - ``enm_fe_sync``
+     - setup, slow
+     - +3.922
+     - ``u_calc.u_divider.denom_q[16]$_DFFE_PP_/Q``
+     - ``u_calc.u_divider.rem_q[1]$_DFFE_PP_/D``
+   * - ``enm_fe_sync``
+     - hold, fast
+     - +0.181
+     - ``u_track.cur_energy[36]$_DFFE_PP_/Q``
+     - ``u_track.prev_energy[36]$_SDFFE_PP0P_/D``
+   * - ``enm_fe_resamp``
+     - setup, slow
+     - +3.015
+     - ``u_farrow.horner_mu[2]$_DFFE_PP_/Q``
+     - ``u_farrow.g_horner[1].high_ll_q[15]$_DFFE_PP_/D``
+   * - ``enm_fe_resamp``
      - hold, fast
      - +0.189
-     - ``u_metric.above$_DFFE_PP_/Q``
-     - ``metric.above$_DFFE_PP_/D``
-   * - ``enm_fe_sync``
-     - setup, slow
-     - +3.653
-     - ``u_calc.u_cordic.x_q[14]$_DFFE_PP_/Q``
-     - ``u_calc.u_cordic.y_q[19]$_DFFE_PP_/D``
-   * - ``enm_fe_sync``
-     - hold, fast
-     - +0.178
-     - ``u_calc.u_refine.twice_middle[0]$_DFF_P_/Q``
-     - ``u_calc.u_refine.q_low[0]$_DFF_P_/D``
-   * - ``enm_fe_resamp``
-     - setup, slow
-     - +2.555
-     - ``u_farrow.horner_mu[10]$_DFFE_PP_/Q``
-     - ``u_farrow.g_horner[1].high_lh_q[15]$_DFFE_PP_/D``
-   * - ``enm_fe_resamp``
-     - hold, fast
-     - +0.186
-     - ``u_farrow.g_horner[0].high_ll_q[8]$_DFFE_PP_/Q``
-     - ``u_farrow.g_horner[0].high_ll_q[8]$_DFFE_PP_/D``
+     - ``u_farrow.g_horner[0].carry_q[0]$_SDFFE_PP0P_/Q``
+     - ``u_farrow.g_horner[0].y_low_q[0]$_DFF_P_/D``
    * - ``enm_fe_out``
      - setup, slow
-     - +3.678
-     - ``u_rotator.x_sel_q[3]$_DFF_P_/Q``
-     - ``u_rotator.y_q[19]$_DFFE_PP_/D``
+     - +4.150
+     - ``u_rotator.g_dir_rotate.z_negative_q$_DFFE_PP_/Q``
+     - ``u_rotator.g_dir_rotate.z_negative_q$_DFFE_PP_/D``
    * - ``enm_fe_out``
      - hold, fast
      - +0.195
-     - ``u_rotator.x_sel_q[3]$_DFF_P_/Q``
-     - ``u_rotator.x_sel_q[4]$_DFF_P_/D``
+     - ``header[1][18]$_DFFE_PP_/Q``
+     - ``header[1][18]$_DFFE_PP_/D``
    * - ``enm_fe_control``
      - setup, slow
-     - +4.736
+     - +4.588
      - ``rep_count_q[2]$_SDFFE_PP0P_/Q``
-     - ``carrier_q[28]$_SDFFE_PP0P_/D``
+     - ``formats_q[202]$_SDFFE_PP0P_/D``
    * - ``enm_fe_control``
      - hold, fast
-     - +0.192
-     - ``formats_q[38]$_SDFFE_PP0P_/Q``
-     - ``formats_q[38]$_SDFFE_PP0P_/D``
+     - +0.189
+     - ``formats_q[230]$_SDFFE_PP0P_/Q``
+     - ``formats_q[230]$_SDFFE_PP0P_/D``
 
 .. list-table:: Whole block from the routed units
    :header-rows: 1
@@ -308,25 +317,25 @@ worst hold slack is a write data bit of the ring into its macro.
      - Start
      - End
    * - setup, slow
-     - +0.942
-     - +2.555
-     - ``u_resamp/u_farrow.horner_mu[10]$_DFFE_PP_/Q``
-     - ``u_resamp/u_farrow.g_horner[1].high_lh_q[15]$_DFFE_PP_/D``
+     - +0.820
+     - +2.696
+     - ``u_ring/u_ram.g_macro.g_rows[2].g_cols[0].u_tile.g_1024x64.u_macro/A_DOUT[35]``
+     - ``u_ring/u_ram.g_macro.tile_q[163]$_DFF_P_/D``
    * - setup, fast
-     - +2.711
-     - +7.037
-     - ``u_resamp/u_farrow.horner_mu[10]$_DFFE_PP_/Q``
-     - ``u_resamp/u_farrow.g_horner[1].high_lh_q[15]$_DFFE_PP_/D``
+     - +2.667
+     - +7.188
+     - ``u_ring/newest_q[1]$_SDFFE_PP1P_/Q``
+     - ``u_resamp/state[0]$_SDFFE_PP0P_/D``
    * - hold, slow
-     - +0.375
-     - +0.453
-     - ``u_ring/hold_q[25]$_DFFE_PP_/Q``
-     - ``u_ring/u_ram.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x64.u_macro/A_DIN[25]``
+     - +0.331
+     - +0.403
+     - ``u_ring/hold_q[31]$_DFFE_PP_/Q``
+     - ``u_ring/u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x64.u_macro/A_DIN[31]``
    * - hold, fast
-     - +0.177
-     - +0.177
-     - ``u_ring/hold_q[25]$_DFFE_PP_/Q``
-     - ``u_ring/u_ram.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x64.u_macro/A_DIN[25]``
+     - +0.157
+     - +0.157
+     - ``u_ring/hold_q[31]$_DFFE_PP_/Q``
+     - ``u_ring/u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x64.u_macro/A_DIN[31]``
 
 Known limits
 ------------
@@ -342,15 +351,17 @@ The limits of the HARQ block's layout hold here as well:
 - Parasitics are extracted once with the flow's extraction rules, and the same
   wires are timed at both corners.
 - The routed netlists leave out the antenna diodes that the router inserted
-  (in ``enm_fe_sync``, on the ``metric`` inputs), while the extracted
-  parasitics name them. The block timing warns and leaves out the load of
-  those diodes. It also warns that 979 loads of 934 nets of ``enm_fe_sync``
-  are not joined to their drivers by resistors in its parasitics, which was
-  not looked into further.
+  (in this run in ``enm_fe_ring``, ``enm_fe_resamp`` and ``enm_fe_sync``, on
+  unit inputs), while the extracted parasitics name them. The block timing
+  warns and leaves out the load of those diodes. It also warns that 979 loads
+  of 934 nets of ``enm_fe_sync`` are not joined to their drivers by resistors
+  in its parasitics, which was not looked into further.
 - The static IR-drop estimate of the flow is printed in the final report log of
   every unit and is not checked against a limit.
 - The tie net of the register reset pins, and the other constants that
   synthesis shares across unit boundaries, enter each unit through ports
-  (``_port0_`` and on) and are timed with the port budgets. The worst setup
-  slack of ``enm_fe_resamp`` and of ``enm_fe_control`` is such a recovery
-  check, with 3.125 ns of input delay on a net that is a constant.
+  (``_port0_`` and on) and are timed with the port budgets, with 3.125 ns of
+  input delay on a net that is a constant. In release 1.0 the worst setup
+  slack of ``enm_fe_resamp`` and of ``enm_fe_control`` was such a recovery
+  check. In this run both are port-to-port paths, and the recovery checks of
+  the tie net keep more slack.

@@ -87,9 +87,11 @@ only when the simulation fails and its log holds both messages.
 Results
 -------
 
-The figures below come from one run of ``make pnr-fe`` on the revision whose
-RTL this document describes, the run whose layouts the Doppler front end layout document gives. The
-synthesized netlist has 88,117 cells.
+The figures below come from one run of the steps of ``make pnr-fe`` on the RTL
+of release 1.0.1, the run whose layouts the Doppler front end layout document
+gives: the copy of ``rtl/``, synthesis, the seven layouts one after another,
+the block timing, then ``make pnr-equiv-fe`` and ``make gls-fe``. The
+synthesized netlist has 88,787 cells.
 
 .. list-table:: ``make pnr-equiv-fe``
    :header-rows: 1
@@ -101,7 +103,7 @@ synthesized netlist has 88,117 cells.
    * - synthesized
      - equivalent, 5 macros compared at their pins
      - 1,310
-     - 64 s
+     - 50 s
    * - routed ``enm_fe_ddc``
      - equivalent
      - 7,175
@@ -116,7 +118,7 @@ synthesized netlist has 88,117 cells.
      - 1 s
    * - routed ``enm_fe_sync``
      - equivalent
-     - 21,482
+     - 21,485
      - 4 s
    * - routed ``enm_fe_resamp``
      - equivalent
@@ -125,7 +127,7 @@ synthesized netlist has 88,117 cells.
    * - routed ``enm_fe_out``
      - equivalent
      - 1,714
-     - 0 s
+     - 1 s
    * - routed ``enm_fe_control``
      - equivalent
      - 2,549
@@ -153,7 +155,7 @@ partner in the RTL.
      - passed, 648 beats equal to the model
      - 1,796,942 of 1,796,942
      - 648 of 648
-     - 391 s
+     - 385 s
    * - x probe (burst_a0 on the copy with ``irq`` held)
      - failed as required, on both checks, stopped after 100 errors
      - 0 of 45
