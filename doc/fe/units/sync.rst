@@ -387,7 +387,9 @@ wrap, and equal metrics on a plateau, where one refinement has a denominator
 refinement: a vertex clamped to a quarter sample, :math:`q` below zero off the
 centre, a correlation of :math:`2^{17}` shifted right before the
 interpolation, equal half-sample
-magnitudes, and the largest normalizing shift (15). Twelve random tests mix
+magnitudes above the centre, a flat peak (the arrival and both neighbours
+equal after the shift, which reads a fraction of 0), and the largest
+normalizing shift (15). Twelve random tests mix
 pairs, lone
 clusters, register changes, stalls of the resampler, ENABLE clears and resets
 in the middle of a completion. The tests are listed in

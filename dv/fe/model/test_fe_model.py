@@ -369,6 +369,9 @@ def refinement_grid(before, at, after):
     (((131000, 0), (131071, 0), (131071, 0)), 1, 32768, 32768),
     # equal neighbours below the centre: both half-sample values stay below it
     (((49000, 0), (50000, 0), (49000, 0)), 0, 0, 0),
+    # equal half-sample magnitudes above the centre take the early one:
+    # -2^15 + 3245 * 2^15 // 8326, bin 39 takes 692 off
+    (((41000, 25021), (50000, 0), (41000, -25021)), -1, -19997, -20689),
     # the largest normalizing shift, 15
     (((0, 0), (1, 1), (0, 1)), 0, 14451, 15636),
 ])

@@ -550,7 +550,7 @@ def case_plateau(folder):
 
     # refinement corners, each paired 200 samples later with a plain peak: a vertex clamped
     # to a quarter sample, q below zero off the centre, both half-sample values clamped to
-    # 18 bits, equal half-sample magnitudes, and the largest normalizing shift
+    # 18 bits, equal half-sample magnitudes, a flat peak and the largest normalizing shift
     for corner in REFINEMENT_CORNERS:
         s.samples([low[0]] + [complex(*v) for v in corner] + [low[1]])
         s.quiet(195)
@@ -565,10 +565,11 @@ def case_plateau(folder):
 
 
 REFINEMENT_CORNERS = [
-    ((29215, 10392), (36935, 11989), (36935, -11989)),
-    ((29215, 10488), (36935, 11989), (36935, -11989)),
+    ((29215, 10392), (36935, 10537), (36935, -10537)),
+    ((29215, 10324), (36935, 10537), (36935, -10537)),
     ((131000, 0), (131071, 0), (131071, 0)),
-    ((49000, 0), (50000, 0), (49000, 0)),
+    ((41000, 25021), (50000, 0), (41000, -25021)),
+    ((131070, 0), (131071, 0), (131071, 0)),
 ]
 
 
