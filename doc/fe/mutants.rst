@@ -436,3 +436,11 @@ F13, whose expectations were set afterwards. With the table filled and on the
 final RTL, ``make mutants-fe-ci`` passed on two jobs: 25 rows killed, and F05,
 F07, F09, F13 and F22 listed as not run. F05 and F13 stood as survivors while
 their proofs ran, and they survive ``burst_ap4`` and ``reset_mid_output``.
+
+Release 1.0.1 changed the CORDIC's iteration, the generated table package and
+the VERSION value. None of these lines holds a row, and no row's line moved,
+so every row keeps its line and expectation. ``make mutants-fe-ci`` on the RTL
+of release 1.0.1 passed on three jobs in about 4 minutes: 25 rows killed, and
+F05, F07, F09, F13 and F22 listed as not run. The eqy proofs of F05, F13 and
+F22 were not run again, because the units they change (the Farrow unit, the
+output unit's ready and the control unit's format decode) are unchanged.
