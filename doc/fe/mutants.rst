@@ -441,6 +441,9 @@ Release 1.0.1 changed the CORDIC's iteration, the generated table package and
 the VERSION value. None of these lines holds a row, and no row's line moved,
 so every row keeps its line and expectation. ``make mutants-fe-ci`` on the RTL
 of release 1.0.1 passed on three jobs in about 4 minutes: 25 rows killed, and
-F05, F07, F09, F13 and F22 listed as not run. The eqy proofs of F05, F13 and
-F22 were not run again, because the units they change (the Farrow unit, the
-output unit's ready and the control unit's format decode) are unchanged.
+F05, F07, F09, F13 and F22 listed as not run. The miter of F13 reads the
+output unit with its CORDIC, so both parts of its proof were run again on
+release 1.0.1 (``prove.py F13`` on two jobs, about 7 minutes on the loaded
+machine) and both proved. The proofs of F05 and F22 were not run again,
+because the modules they read (the Farrow unit and the control unit) are
+unchanged.
