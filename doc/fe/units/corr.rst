@@ -216,7 +216,8 @@ top, asserts that bound on every wait in every top-level test and prints the
 longest wait. The test ``corr_wait`` drives it with :math:`R = 1{,}024` and
 runs of beats 40 cycles apart, which place a third sample behind a pending
 one. The longest wait was 934 cycles over 6 waits (``make test-fe``), against
-a bound of 1,660. With that replica the wait is
+a bound of 1,660. In the other 57 top-level tests the ring never held a sample
+back. With that replica the wait is
 set by the correlator's own time, and no test measures a wait behind a cluster
 completion with a short replica.
 
