@@ -13,7 +13,7 @@ module enm_fe_wait_chk
   localparam int unsigned WorkExtra = 41;
   localparam int unsigned CompletionMax = 595;
 
-  logic waiting;
+  logic   waiting;
   longint wait_run;
   longint wait_max;
   longint waits;
