@@ -191,6 +191,13 @@ formal:
 		(cd formal/fe && sby -f records.sby -d $(abspath $(BUILD))/formal/fe-records-$$task $$task); \
 	done
 
+# formal-fe-reach: cover statements of the record proofs reached from reset, outside CI
+.PHONY: formal-fe-reach
+
+formal-fe-reach:
+	@mkdir -p $(BUILD)/formal
+	cd formal/fe && sby -f records.sby -d $(abspath $(BUILD))/formal/fe-records-reach reach
+
 # model: the Murphi models, outside CI
 model:
 	@mkdir -p $(BUILD)/model

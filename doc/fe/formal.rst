@@ -367,6 +367,50 @@ build running beside them the four took 69 s together. The command of a task is
 ``sby -f records.sby -d DIR TASK`` in ``formal/fe``. A task that fails, is
 undecided or exceeds its time-out of 600 seconds exits non-zero.
 
+Reach task
+~~~~~~~~~~
+
+A proof by induction passes also on a model whose assumptions exclude every
+behaviour, so the ``reach`` task (``make formal-fe-reach``) looks for a trace
+from reset to each outcome of a record in the model of ``count``. It runs the
+cover statements of ``enm_fe_records_props`` by bounded model checking in
+Bitwuzla from the reset in the first cycle, to a depth of 140 cycles, and
+fails if a cover statement is not reached. To shorten the search,
+``records_reach_env.sv`` holds reset released after the first cycle, the
+calculator's stand-in done at once, CLUSTER_SPAN at 1 and every record one
+sample long. Each of these only narrows the free inputs, so every trace it
+finds is a trace of the proof tasks' model.
+
+.. list-table:: Cover statements of the reach task
+   :header-rows: 1
+
+   * - Cover
+     - Outcome
+   * - ``c_burst``
+     - the last beat of a burst delivered in full
+   * - ``c_cut_burst``
+     - the abort beat of a cut burst
+   * - ``c_drop_queued``
+     - a queued record dropped (``ev_cut_queue``)
+   * - ``c_drop_check``
+     - a taken record dropped in the resampler's check
+   * - ``c_busy_drop``
+     - a pairing dropped on a full queue (``ev_busy``)
+
+The task was run twice on this revision on the shared machine at a load of
+about 20, first without the environment above and then with it. Both runs
+reached ``c_drop_queued`` at step 60 and ``c_drop_check`` at step 61 (after 1
+and 16 to 19 minutes), which shows a record pushed, queued, taken by the
+resampler and dropped from reset. Neither reached ``c_burst``,
+``c_cut_burst`` or ``c_busy_drop``. After step 61 the search took longer than
+15 minutes without deciding the next step, and the runs were stopped. By the
+cycle counts of the units, a burst needs about 90 cycles from reset and a BUSY
+drop about 200, because each pairing takes two cluster completions and BUSY
+needs four pairings. A run of the task with the environment in BtorMC reached
+bound 69 in 37 minutes without a cover. The task therefore fails, is left
+out of ``make formal`` and is listed in the README's known issues. In simulation every outcome is reached from reset by the cover
+points of ``enm_fe_records_chk`` (section "Simulation").
+
 Simulation
 ~~~~~~~~~~
 

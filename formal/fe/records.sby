@@ -3,21 +3,27 @@ count
 order
 progress
 counters
+reach
 
 [options]
-mode prove
-timeout 600
-depth 3
+~reach: mode prove
+~reach: depth 3
+~reach: timeout 600
+reach: mode cover
+reach: depth 140
+reach: timeout 7200
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 count: read_slang --top enm_fe_records_formal -F sources_records.f
+reach: read_slang --top enm_fe_records_formal -F sources_records.f records_reach_env.sv
 order: read_slang --top enm_fe_records_formal -F sources_records.f
 progress: read_slang --top enm_fe_records_formal -G BoundedWaits=1 -F sources_records.f
 counters: read_slang --top enm_fe_records_counters_formal -F records_counters.f
 count: prep -top enm_fe_records_formal
+reach: prep -top enm_fe_records_formal
 order: prep -top enm_fe_records_formal
 progress: prep -top enm_fe_records_formal
 counters: prep -top enm_fe_records_counters_formal
@@ -56,5 +62,6 @@ records_progress.sv
 records_formal.sv
 records_counters_props.sv
 records_counters_formal.sv
+records_reach_env.sv
 sources_records.f
 records_counters.f

@@ -361,6 +361,22 @@ module enm_fe_records_props
   assert property (@(posedge clk) !rst_n || !bb_start || ((out_count != '0) &&
       (bb_data[SeqW-1:0] == out_q[0].seq)));
 
+  // every record outcome reached from reset, so that a passing proof is not vacuous
+  c_burst :
+  cover property (@(posedge clk) rst_n && bb_end && !bb_user[UserAbort]);
+
+  c_cut_burst :
+  cover property (@(posedge clk) rst_n && bb_end && bb_user[UserAbort]);
+
+  c_drop_queued :
+  cover property (@(posedge clk) rst_n && ev_cut_queue);
+
+  c_drop_check :
+  cover property (@(posedge clk) rst_n && dropped);
+
+  c_busy_drop :
+  cover property (@(posedge clk) rst_n && ev_busy);
+
   // invariants of the queue
   i_pushed :
   assert property (@(posedge clk) !rst_n || !pushed || ((seq_state == SeqAge ||
