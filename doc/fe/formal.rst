@@ -406,9 +406,12 @@ resampler and dropped from reset. Neither reached ``c_burst``,
 15 minutes without deciding the next step, and the runs were stopped. By the
 cycle counts of the units, a burst needs about 90 cycles from reset and a BUSY
 drop about 200, because each pairing takes two cluster completions and BUSY
-needs four pairings. A run of the task with the environment in BtorMC reached
-bound 69 in 37 minutes without a cover. The task therefore fails, is left
-out of ``make formal`` and is listed in the README's known issues. In simulation every outcome is reached from reset by the cover
+needs four pairings. A run of the task with the environment in BtorMC
+(``btor btormc``) reported no cover reachable up to bound 89 in 64 minutes,
+not even the two that Bitwuzla reached at steps 60 and 61. That disagreement
+was not resolved, and the BtorMC run is not counted. The task therefore
+fails, is left out of ``make formal`` and is listed in the README's known
+issues. In simulation every outcome is reached from reset by the cover
 points of ``enm_fe_records_chk`` (section "Simulation").
 
 Simulation
