@@ -74,10 +74,15 @@ reached.
 Results
 -------
 
-The figures below were measured by ``make coverage-fe`` on eight jobs with
-the 56 tests of ``dv/fe/tests/top.list``, in the run of ``.ci/run`` on a clean
-clone of this revision. Every test passed in this build, and no exclusion was
-noted as unused or covered.
+The figures below were measured on release 1.0.1 with the 58 tests of
+``dv/fe/tests/top.list``, on three jobs of the shared machine. ``make
+coverage-fe`` ended after 18 tests, when its make process was terminated by a
+signal whose cause was not found. The other 40 tests were then run in the same
+build by ``scripts/coverage.py`` with ``--reuse-build`` and ``--only``, and
+the data of all 58 were merged and reported by the script's own merge and
+report, called through a wrapper that reads each test's data instead of running
+it again. Every test passed in this build, and no exclusion was noted as
+unused or covered.
 
 .. list-table:: Coverage by unit
    :header-rows: 1
@@ -126,30 +131,34 @@ noted as unused or covered.
      - 788
      - 99.5%
      - 410
-     - 99.3%
+     - 99.5%
    * - total
      - 1,999
      - 99.1%
      - 963
-     - 99.0%
+     - 99.1%
 
-All 18 cover points were hit. Seven are the port checker's (backpressure on
+All 19 cover points were hit. Seven are the port checker's (backpressure on
 ``m_bb``, a cut beat, a full burst, a reset during a burst, an APB access
 whose setup phase fell in reset, a ``pslverr`` answer and a rising ``irq``),
 five the unit checkers' (output stall and overrun in the ddc, a full record
 queue, BUSY and a full history in the sync unit), one the history checker's (a
 pairing across the count's wrap) and five the record checker's (a BUSY drop, a
 queued record dropped, a record dropped at its first check, a cut burst and a
-full burst). The scenario points of the test plan are reached by the tests it names,
+full burst) and one the wait checker's (a wait of the ring on the correlator
+longer than half the replica, reached by ``corr_wait``). The scenario points of the test plan are reached by the tests it names,
 which all passed.
 
 Three tests were added for branches that no test reached. ``multipath_many``
 sends one burst over a weak first path, below REF_RATIO of the strongest, and
 eleven later paths, so the reference scan passes over the first candidate and
 the candidate store fills. ``saturated_pair`` pairs two saturated plateaus of
-the correlation (see ``corr_saturation`` in the Front end mutants document), so
-the magnitudes of the half-sample grid are all equal and the fraction of the
-arrival time is 0. ``corr_saturation`` also reaches the
+the correlation (see ``corr_saturation`` in the Front end mutants document),
+whose arrival equals the sample after it, so the vertex is clamped half a
+sample late. ``saturated_flat_pair``, added in release 1.0.1, pairs two
+plateaus whose arrival and both neighbours are equal after the normalizing
+shift, so the magnitudes of the half-sample grid are all equal and the
+fraction of the arrival time is 0. ``corr_saturation`` also reaches the
 positive limit of the correlation.
 
 Lines and branches not reached
@@ -170,8 +179,8 @@ times and that of the interpolator twice. They are left in the figures rather th
 In the sync unit the refinement skips the vertex division when the
 denominator :math:`q` is zero or negative (one branch of ``enm_fe_sync_calc``).
 The reference arrival is a local maximum of the metric, so only equal
-magnitudes around it lead there. No top-level test reaches it, and the sync
-unit testbench reaches it once (``sync_plateau``). The saturation of the
+magnitudes around it lead there. ``saturated_flat_pair`` reaches it at the top
+level, and the sync unit testbench in ``sync_plateau``. The saturation of the
 half-sample values in ``enm_fe_sync_refine`` (``round_half``, two lines and one
 branch) cannot act, because the normalizing shift keeps every component below
 :math:`2^{16}`, and is left in the figures as a guard. The right shift of a
@@ -185,4 +194,7 @@ In the run of ``.ci/run`` on eight cores, ``make coverage-fe`` took about 15
 minutes, of which about 1 minute is the Verilator build. The tests are bound by
 the longest ones in this build, ``clear_cut`` (7 minutes) and ``clear_busy``
 (5.5 minutes), which run a burst six times to place a clear in each cycle
-around its event.
+around its event. On release 1.0.1, with three jobs on the shared machine at a
+load of about 20, the tests took about 55 minutes of wall time in two parts,
+and the longest were ``target_cycles`` (17 minutes), ``clear_cut`` and
+``burst_default`` (10 minutes each).
