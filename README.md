@@ -14,7 +14,7 @@ target IHP SG13G2.
   converter at 96 kHz, finds the two chirps that frame each burst, estimates
   the burst's Doppler time scale from their spacing and delivers the burst
   resampled to its transmitted time base with the residual carrier removed.
-  This is its release 1.0 (its VERSION register reads 0x00010000).
+  This is its release 1.0.1 (its VERSION register reads 0x00010001).
 
 Every figure below was measured on the RTL of this revision by the make target
 named beside it, except where a row says otherwise.
@@ -86,8 +86,8 @@ named beside it, except where a row says otherwise.
 - Sync on clusters of arrivals: reference arrivals by a power ratio, a
   history of 8 clusters with ageing, pairing against an 8-class format table
   with a Doppler tolerance and the earliest-fitting rule, refinement of each
-  reference arrival on a half-sample grid of interpolated correlation values
-  with a correction table, and the step, Doppler scale, start (with the
+  reference arrival on a half-sample grid of correlation values from a
+  unity-gain interpolator with a correction table, and the step, Doppler scale, start (with the
   range-Doppler correction K) and rotator frequency from one serial divider.
 - A resampler with a 10-tap, order-4 Farrow interpolator that runs ahead of
   real time when the data waits in the ring, waits for samples not yet
@@ -128,6 +128,7 @@ proofs. Each target can also be run alone.
 | `make mutants-ci`, `make mutants-fe-ci` | the mutant tables of the two blocks, each row applied to a copy of the design and run against its test |
 | `make coverage`, `make coverage-fe` | line and branch coverage of each block's RTL over its top-level tests, in Verilator |
 | `make formal` | SymbiYosys proofs of the soft-buffer manager at reduced sizes, then of the front end's record flow, ring rule and count compares (about five minutes) |
+| `make formal-fe-reach` | cover statements of the front end's record proofs, each outcome of a record reached from reset (outside CI) |
 | `make model` | the Murphi models (outside CI, with the Debian package rumur) |
 | `make ber` | error-rate targets of the HARQ back end from the bit-exact and floating-point models (outside CI, about 30 minutes on 2 jobs) |
 | `make fe-targets` | the front end's model targets from the bit-exact and floating-point models (outside CI, about 15 minutes on 3 jobs) |
@@ -136,6 +137,7 @@ proofs. Each target can also be run alone.
 | `make test-saturation` | a per-link counter driven to saturation (outside CI, about 4 minutes) |
 | `make sbm-plant` | deliberate test bugs in copies of the manager's RTL, each of which must fail the manager testbench (outside CI) |
 | `make mutants-equiv`, `make mutants-fe-equiv` | eqy proofs that the equivalent mutant rows cannot change an output (outside CI) |
+| `make mutants-fe-pins` | the pin check of F05's eqy proof on the partitions of eqy's setup step, and on a copy with one pin left out, which must fail (outside CI) |
 | `make synth`, `make synth-fe` | synthesis of each block at the slow corner with its SRAM macros (outside CI) |
 | `make pnr` | synthesis, layout of the HARQ back end's seven units at the slow and fast corners, timing of the whole block from the routed units, the results tables, the equivalence proofs (`make pnr-equiv`) and the gate-level tests (`make gls`) (outside CI, about 30 minutes) |
 | `make pnr-fe` | the same steps for the front end's seven units (`make layout-fe`, `make pnr-equiv-fe`, `make gls-fe`) (outside CI, about 30 minutes) |
@@ -199,38 +201,42 @@ RTL of release 1.0.1 and give the same figures as on release 1.0.
 
 | Target | Result | Limit | Measured by |
 | --- | --- | --- | --- |
-| every m_bb beat, counter and interrupt cause equal to the bit-exact model, no burst lost, duplicated or reordered | equal in all 56 top-level tests (bursts at five Doppler scales, every format class, both layouts, multipath, noise, clicks, busy, cut, overrun, enable, replica, wrap, resets, an APB access across reset, registers, same-cycle counter and cause clears, STATUS, random bursts) | equal | `make test` (`test-fe`) |
-| sync unit against the bit-exact model | every record, event and history count equal in 25 tests | equal | `make test` (`test-fe-sync`) |
+| every m_bb beat, counter and interrupt cause equal to the bit-exact model, no burst lost, duplicated or reordered | equal in all 58 top-level tests (bursts at five Doppler scales, every format class, both layouts, multipath, noise, clicks, busy, cut, overrun, enable, replica, wrap, resets, an APB access across reset, registers, same-cycle counter and cause clears, STATUS, saturated and flat peaks, the correlator wait, random bursts) | equal | `make test` (`test-fe`) |
+| flat correlation peak (arrival and both neighbours equal after the normalizing shift) | fraction 0 in the model tests of flat peaks, and in `saturated_flat_pair` a header with a fraction of 0, a step of exactly 1 and every beat equal to the model (release 1.0 placed this peak half a sample early) | fraction 0 | `make test` (`test-fe-models`, `test-fe`) |
+| sync unit against the bit-exact model | every record, event and history count equal in 26 tests, among them a pairing that meets a full queue in the cycle the head is taken (`sync_full_take`, record queued) | equal | `make test` (`test-fe-sync`) |
+| the ring's wait on the correlator while detection is active | 934 cycles at most over 6 waits with the longest replica (`corr_wait`), asserted in every top-level test | at most R + 636 cycles (1,660) | `make test` (`test-fe`) |
 | input rate with bursts being output, largest replica | a beat every 960 cycles over 45,976 beats, two bursts output, none dropped | 960 cycles, none dropped | `make test` (`target_cycles`) |
 | header after the input sample that completes the second chirp's cluster, m_bb ready | 1,713 cycles | 8,000 cycles | `make test` (`target_cycles`) |
 | output sample rate while the data is in the ring, m_bb ready | one sample every 52 cycles at most | 64 cycles | `make test` (`target_cycles`) |
 | bursts synced at -12 dB in-band SNR, a uniform in +-4 x 10^-3 | 1,998 of 2,000 (99.90%) | at least 99% | `make fe-targets` |
 | fixed point against floating point, SNR for 99% synced | 0.00 dB (-12.64 dB for both) | at most 0.5 dB | `make fe-targets` |
 | false sync in 60 s of noise, and in 60 s of clicks 20 dB above the noise at 100 per second | none, none | none | `make fe-targets` |
-| data samples within 0.25 samples of their true position at -9 dB (FR-1) | 1,985 of 2,000 synced bursts (99.25%), floating-point model 99.25% | at least 99% | `make fe-targets` |
+| data samples within 0.25 samples of their true position at -9 dB (FR-1) | 1,984 of 2,000 synced bursts (99.20%), floating-point model 99.20% | at least 99% | `make fe-targets` |
 | ddc, resampler and rotator against the ideal baseband, true scale and start (FR-7) | -50.8 dB | at most -45 dB | `make fe-targets` |
 | decimating filter | 0.028 dB passband ripple, 64.3 dB rejection from 16 kHz | | `make fe-tables-report` |
 | interpolator alone, worst fraction, flat +-8 kHz band | -58.6 dB | | `make fe-tables-report` |
 | formal proofs at full control sizes | no record lost or duplicated, queue and burst order, SYNCS, BUSY and CUT against their events, the sync sequencer idle within 594 cycles of a sample and a taken record's header within 18 cycles, the ring rule, and the modular compares of the ring, resampler and history: all proved unbounded by k-induction (depth 3 to 6) | proved, none undecided | `make formal` |
-| setup slack of the synthesized netlist at 96 MHz, slow corner | +0.45 ns (88,117 cells, 2.55 mm² with 1.14 mm² of macros), no endpoint failing | no negative slack | `make synth-fe` |
-| layout of every unit at 96 MHz, slow and fast corners | every unit met, worst setup +0.568 ns (`enm_fe_resamp`, slow, a recovery check from the reset port), worst hold +0.177 ns (`enm_fe_ring`, fast), no router violation, no unrouted net, 4 + 1 SRAM macros placed | every net routed, no router violation, no negative setup or hold slack | `make pnr-fe` |
-| whole block timed from the routed units | setup +0.942 ns (slow), hold +0.177 ns (fast) | no negative slack | `make pnr-fe` |
+| record outcomes reached from reset in the model of the record proofs | a queued record dropped (step 60) and a taken record dropped (step 61) reached; a full burst, a cut burst and a BUSY drop not reached, the search stopped after step 61 (not met) | every outcome reached | `make formal-fe-reach` |
+| setup slack of the synthesized netlist at 96 MHz, slow corner | +0.47 ns (88,787 cells, 2.55 mm² with 1.14 mm² of macros), no endpoint failing, the same in three runs | no negative slack | `make synth-fe` |
+| setup slack of the CORDIC's x and y iteration, slow corner | +2.59 ns (ddc), +2.77 ns (out), +2.67 ns (sync) in three runs and with one job; +2.17 ns at the high effort | no negative slack | `make synth-fe` |
+| layout of every unit at 96 MHz, slow and fast corners | every unit met, worst setup +0.943 ns (`enm_fe_control`, slow, `paddr` to `pslverr` with both port budgets), worst hold +0.158 ns (`enm_fe_ring`, fast), no router violation, no unrouted net, 4 + 1 SRAM macros placed | every net routed, no router violation, no negative setup or hold slack | `make pnr-fe` |
+| whole block timed from the routed units | setup +0.820 ns (slow), hold +0.157 ns (fast) | no negative slack | `make pnr-fe` |
 | netlist equivalence | RTL equal to the synthesized netlist (1,310 points, 5 macros compared at their pins), and each of the seven routed units equal to its synthesized module | equal, no undecided proof | `make pnr-fe` (`pnr-equiv-fe`) |
 | gate-level test of the synthesized netlist from x | `burst_a0` passes, 648 beats equal to the model, every control output known in all 1,796,942 cycles after reset; a netlist with an x held on `irq` fails the check | pass, every control output known after reset | `make pnr-fe` (`gls-fe`) |
 | mutants of the front end | 25 of 30 killed by their tests, 3 proved equivalent (F05 and F22 with eqy, F13 with eqy on the resampler and a SymbiYosys miter of the output unit), 2 waived (F07, F09) | every row killed or proved equivalent, at most two waived | `make mutants-fe-ci`, `make mutants-fe-equiv` |
-| line and branch coverage of the front end RTL | 99.1% lines, 99.0% branches, 18 of 18 cover points | 90% | `make coverage-fe` |
+| line and branch coverage of the front end RTL | 99.1% lines, 99.1% branches, 19 of 19 cover points, over all 58 tests (merged from two parts, see the Front end coverage document) | 90% | `make coverage-fe` |
 
 Layout of the front end's units, from the steps of `make pnr-fe` (slacks in ns):
 
 | Unit | Cells | Macros | Die (µm) | Utilization | Setup slow | Setup fast | Hold slow | Hold fast | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `enm_fe_sync` | 46,131 | 0 | 1202 x 1202 | 50.4% | +3.470 | +3.747 | +0.243 | +0.178 | 0 | 0 |
-| `enm_fe_resamp` | 20,243 | 0 | 770 x 770 | 49.7% | +0.568 | +2.552 | +0.272 | +0.186 | 0 | 0 |
-| `enm_fe_ddc` | 16,380 | 0 | 722 x 722 | 50.4% | +4.306 | +5.991 | +0.296 | +0.184 | 0 | 0 |
-| `enm_fe_corr` | 15,101 | 1 | 900 x 850 | 42.0% | +2.629 | +3.415 | +0.237 | +0.189 | 0 | 0 |
-| `enm_fe_control` | 5,031 | 0 | 403 x 403 | 51.9% | +1.106 | +2.784 | +0.364 | +0.192 | 0 | 0 |
-| `enm_fe_out` | 4,579 | 0 | 383 x 383 | 52.1% | +3.087 | +3.604 | +0.395 | +0.195 | 0 | 0 |
-| `enm_fe_ring` | 2,261 | 4 | 1900 x 1100 | 55.9% | +3.154 | +3.687 | +0.214 | +0.177 | 0 | 0 |
+| `enm_fe_sync` | 46,640 | 0 | 1204 x 1204 | 50.7% | +3.342 | +3.690 | +0.244 | +0.181 | 0 | 0 |
+| `enm_fe_resamp` | 20,170 | 0 | 771 x 771 | 49.7% | +1.034 | +2.736 | +0.266 | +0.189 | 0 | 0 |
+| `enm_fe_ddc` | 16,159 | 0 | 725 x 725 | 49.7% | +4.062 | +5.879 | +0.265 | +0.192 | 0 | 0 |
+| `enm_fe_corr` | 14,981 | 1 | 900 x 850 | 41.9% | +2.714 | +3.452 | +0.235 | +0.191 | 0 | 0 |
+| `enm_fe_control` | 5,039 | 0 | 405 x 405 | 50.9% | +0.943 | +2.707 | +0.325 | +0.189 | 0 | 0 |
+| `enm_fe_out` | 4,779 | 0 | 389 x 389 | 51.4% | +3.162 | +3.634 | +0.386 | +0.195 | 0 | 0 |
+| `enm_fe_ring` | 2,667 | 4 | 1900 x 1100 | 56.1% | +2.569 | +3.385 | +0.200 | +0.158 | 0 | 0 |
 
 The front end is laid out unit by unit, each unit at full size, because the
 block (about 88,000 cells) is past the 40,000 cells up to which the
@@ -238,11 +244,13 @@ requirements take a block whole.
 
 `make fe-targets` runs at the reset value of every register other than the
 replica, REPLICA_LEN and REPLICA_K, and prints every register it writes and
-reads back. Its timing figure was measured on the models of this revision
-(`scripts/fe_targets.py --only timing`). The other five figures come from the
-full run before the last two changes of the refinement (FR-10, FR-12 in the
-front end's design review), which change only the fraction of an arrival time,
-and none of those five targets uses it.
+reads back. All six of its figures were measured on the models of release
+1.0.1.
+
+The layouts of release 1.0.1 were run unit by unit (`make layout-fe-UNIT`),
+the three units whose RTL changed first, then the other four from the same
+netlist, followed by the block timing, the equivalence proofs and the
+gate-level test, the steps of `make pnr-fe` with one layout at a time.
 
 ## Known issues
 
@@ -285,41 +293,53 @@ and none of those five targets uses it.
 
 ### Doppler front end
 
-- The timing target of FR-1 is met by a small margin: 99.25% of synced bursts
+- The timing target of FR-1 is met by a small margin: 99.20% of synced bursts
   against 99% (`make fe-targets`, 2,000 bursts, one standard error about
-  0.2%). Refining on the exact maximum of the correlation magnitude gives
-  99.35% on the same bursts, so the misses left are noise on the two peak
-  times, which the start rule weighs by 1.23 on the first peak.
-- A flat correlation peak (equal values at the arrival and both neighbours,
-  as a saturated correlator gives) is placed half a sample early. The
-  half-sample interpolator's gain at DC is 1.013, so both half-sample values
-  exceed the centre, and the specified tie rule takes the early one. Bursts of
-  normal level are not affected. A unity-gain interpolator would place such a
-  peak at the centre.
+  0.2%). The unity-gain interpolator of release 1.0.1 placed one burst fewer
+  than that of release 1.0 (99.25%). Refining on the exact maximum of the
+  correlation magnitude gives 99.35% on the same bursts, so the misses left
+  are noise on the two peak times, which the start rule weighs by 1.23 on the
+  first peak.
 - The units are laid out one at a time and not assembled on one die. The block
   timing of `make pnr-fe` takes the wires between units as ideal and leaves
   the clock insertion delays of the units unbalanced. Sign-off DRC, LVS and
-  metal fill are not part of `make pnr-fe`.
-- The CORDIC's x and y iteration is a 20-bit ripple in the synthesized netlist
-  of all three CORDIC users, and its slack in `make synth-fe` was seen to move
-  between -0.26 ns and +0.55 ns between builds with no change of its RTL. The
-  routed units meet at both corners.
+  metal fill are not part of `make pnr-fe`. The layouts of release 1.0.1 were
+  run with the single-step targets of `make pnr-fe`, one unit at a time, and
+  not with `make pnr-fe` itself.
+- At `SYN_EFFORT=high`, which is not the project's setting, `make synth-fe`
+  misses by 0.18 ns on a square of the correlator's window energy and by
+  0.08 ns on the registered angle sign of the output unit's CORDIC
+  (`z_negative_q`). The CORDIC's x and y iteration keeps at least +2.17 ns
+  there, and at least +2.59 ns at the default effort.
 - The pairing that meets a full queue in the cycle the resampler takes the
-  head is proved (`make formal`, task `count`), but no simulation test reaches
-  that cycle.
+  head is tested in the sync unit testbench (`sync_full_take`) and proved
+  (`make formal`, task `count`), but no top-level test reaches it.
 - The record proofs replace the calculator, the Farrow datapath and the
-  rotator by stand-ins that keep their interface rules, and show no trace from
-  reset. The ring proof assumes that the true age of the next window sample
-  stays below 2^31 samples during a burst.
-- The eqy proof of mutant F05 (78 minutes) was run on the previous revision
-  and not again. The Farrow unit it changes is unchanged since, and the
-  assertion `a_flush_hold` now checks its assumption in every top-level test.
-- The mutant proof script checks that every partition holding an unmatched
-  register is pinned to the unbounded strategy, but it matches the unmatched
-  names literally, so the check never fires for a name pattern with `*`. Only
-  the proof of F05 uses such patterns, so it rests on its pin list without
-  that check.
+  rotator by stand-ins that keep their interface rules. Their cover task
+  (`make formal-fe-reach`) reaches a queued record dropped and a taken record
+  dropped from reset, but not a full burst, a cut burst or a BUSY drop,
+  which need about 90 to 200 cycles. Bounded model checking in Bitwuzla did
+  not decide step 62 within 15 minutes, so the task fails and is not part of
+  `make formal`. A run in BtorMC reported even the two reached covers as
+  unreachable up to bound 89, which was not explained. The simulation
+  reaches all five outcomes from reset. The ring proof assumes that the true
+  age of the next window sample stays below 2^31 samples during a burst.
+- The eqy proof of mutant F05 (78 minutes) was run on release 1.0 and not
+  again. The Farrow unit it changes is unchanged since, the assertion
+  `a_flush_hold` checks its assumption in every top-level test. The pin
+  check, which now matches name patterns, passes on its pin list over the
+  partitions of eqy's setup step (`make mutants-fe-pins`), but the pinned
+  strategies were not run again.
+- The bound on the ring's wait for the correlator (R + 636 cycles) follows
+  from the cycle budgets of the correlator and the sync unit, and is asserted
+  in every top-level test but not proved. It is measured only with the longest
+  replica (934 cycles in `corr_wait`), where the correlator's own time sets the
+  wait. No test holds a sample back behind a cluster completion with a short
+  replica.
 - The cut count of a burst whose stall ended while m_bb stayed ready part of
-  the time is checked only within the specification's bounds, and the
-  correlator's wait while detection is active (which decides which overrun
-  beats are kept) is bounded by reasoning, not measured at its worst case.
+  the time is checked only within the specification's bounds.
+- The run of `make coverage-fe` on release 1.0.1 was terminated after 18 tests
+  by a signal whose cause was not found. The other 40 tests were run in the
+  same build with the script's `--only` and `--reuse-build`, and the figures
+  above merge the data of both parts, so no single run of the target gave
+  them.
