@@ -367,6 +367,53 @@ build running beside them the four took 69 s together. The command of a task is
 ``sby -f records.sby -d DIR TASK`` in ``formal/fe``. A task that fails, is
 undecided or exceeds its time-out of 600 seconds exits non-zero.
 
+Reach task
+~~~~~~~~~~
+
+A proof by induction passes also on a model whose assumptions exclude every
+behaviour, so the ``reach`` task (``make formal-fe-reach``) looks for a trace
+from reset to each outcome of a record in the model of ``count``. It runs the
+cover statements of ``enm_fe_records_props`` by bounded model checking in
+Bitwuzla from the reset in the first cycle, to a depth of 140 cycles, and
+fails if a cover statement is not reached. To shorten the search,
+``records_reach_env.sv`` holds reset released after the first cycle, the
+calculator's stand-in done at once, CLUSTER_SPAN at 1 and every record one
+sample long. Each of these only narrows the free inputs, so every trace it
+finds is a trace of the proof tasks' model.
+
+.. list-table:: Cover statements of the reach task
+   :header-rows: 1
+
+   * - Cover
+     - Outcome
+   * - ``c_burst``
+     - the last beat of a burst delivered in full
+   * - ``c_cut_burst``
+     - the abort beat of a cut burst
+   * - ``c_drop_queued``
+     - a queued record dropped (``ev_cut_queue``)
+   * - ``c_drop_check``
+     - a taken record dropped in the resampler's check
+   * - ``c_busy_drop``
+     - a pairing dropped on a full queue (``ev_busy``)
+
+The task was run twice on this revision on the shared machine at a load of
+about 20, first without the environment above and then with it. Both runs
+reached ``c_drop_queued`` at step 60 and ``c_drop_check`` at step 61 (after 1
+and 16 to 19 minutes), which shows a record pushed, queued, taken by the
+resampler and dropped from reset. Neither reached ``c_burst``,
+``c_cut_burst`` or ``c_busy_drop``. After step 61 the search took longer than
+15 minutes without deciding the next step, and the runs were stopped. By the
+cycle counts of the units, a burst needs about 90 cycles from reset and a BUSY
+drop about 200, because each pairing takes two cluster completions and BUSY
+needs four pairings. A run of the task with the environment in BtorMC
+(``btor btormc``) reported no cover reachable up to bound 89 in 64 minutes,
+not even the two that Bitwuzla reached at steps 60 and 61. That disagreement
+was not resolved, and the BtorMC run is not counted. The task therefore
+fails, is left out of ``make formal`` and is listed in the README's known
+issues. In simulation every outcome is reached from reset by the cover
+points of ``enm_fe_records_chk`` (section "Simulation").
+
 Simulation
 ~~~~~~~~~~
 
@@ -459,8 +506,8 @@ give no trace from reset for them. The simulation gives one.
    * - queue refuses a pairing on a full queue even when the head leaves in
        the same cycle
      - ``count`` fails (``f_push_outcome``)
-     - not caught: no top-level or sync unit test pairs in the cycle the
-       resampler takes the head of a full queue
+     - ``sync_full_take`` (``make test-fe-sync``): no record queued where the
+       model queues one, ``a_busy_full``
    * - no ``ev_cut_queue`` for a record dropped from a queue of one
      - ``count`` fails (``f_queue_depth``)
      - ``enable_queued``: ``a_model_depth``, ``a_queue_count``
@@ -502,9 +549,7 @@ Not covered
 - Whether a record waiting behind a burst starts within a bound. That wait
   depends on the burst before it, its ring data and ``m_bb``.
 - The tightness of the bounds. No proof shows a run that reaches 594, 595, 18
-  or 19 cycles, and the proofs show no trace from reset for any property.
-- The pairing that meets a full queue in the cycle its head leaves is covered
-  by the proof only, because no test reaches it.
+  or 19 cycles.
 
 Ring rule and count compares
 ----------------------------

@@ -383,9 +383,28 @@ outcome into ``expected.txt``.
        reference scan skips a candidate and the candidate store fills
      - FR-3
    * - saturated_pair
-     - Two saturated plateaus pair, so every magnitude of the half-sample grid
-       is equal and the fraction of each arrival time is 0
+     - Two saturated plateaus pair. The magnitude at each arrival equals the
+       one after it, so the vertex is clamped half a sample late
      - FR-4
+   * - saturated_flat_pair
+     - Two saturated plateaus pair with a first replica entry of (-1, -1), so
+       the arrival and both neighbours are equal after the normalizing shift
+       (a flat peak). The generator requires the model's header to give a
+       fraction of 0 for :math:`T_1`, a step of exactly 1 and :math:`a = 0`,
+       and every m_bb beat is compared with the model. The interpolator of
+       release 1.0 gave :math:`T_1` half a sample early here
+     - FR-4
+   * - corr_wait
+     - The longest replica, and three runs of 12 beats 40 cycles apart in
+       quiet input while detection is active, so the correlator's pending
+       sample holds the next one in the ring. The checker
+       ``enm_fe_wait_chk``, bound to the top in every RTL test, asserts the
+       bound of the interface specification (section "Converter stream"),
+       :math:`R + 636` cycles, on every wait of an offered sample on
+       ``corr_ready`` and prints the longest. With ``+CORR_WAIT`` (this
+       test only) it fails when no sample waited. A burst follows, and no
+       beat is dropped
+     -
 
 In every test with bursts IRQ_ENABLE is 0x1F, so that the final read of
 IRQ_STATUS also checks ``irq``.
@@ -554,6 +573,12 @@ review.
        the next cluster pairs with the oldest of the eight entries, so the
        record is made and the new cluster is not stored.
      - FR-14
+   * - sync_full_take
+     - Two records wait with the sink closed, and the testbench raises ready
+       in the cycle of the third pairing's push, which the testbench requires
+       to meet a queue of two. The record is queued (a record, no BUSY), and
+       a fourth pairing with no take is dropped as BUSY.
+     -
 
 Not covered
 -----------
@@ -564,13 +589,16 @@ Not covered
 - Which converter beats are kept is exact only while the correlator and the
   sync unit never hold the ring, so the overrun runs are placed where they
   are idle. The positions of the kept beats show at the ports only through
-  the data of a burst, which only the last run of overrun covers.
+  the data of a burst, which only the last run of overrun covers. The wait
+  itself is measured by ``corr_wait`` with the longest replica only, where
+  the correlator's own time dominates; no test holds a sample back behind a
+  cluster completion with a short replica.
 - The same-cycle clear tests rely on the event cycle being the same in every
   run from reset, as the specification states. Clears are placed only one
   cycle around the event cycle.
-- No test pairs in the cycle in which the resampler takes the head of a full
-  queue (the record must be queued), so that row of the specification's
-  corner cases is not checked at the top level.
+- The pairing that meets a full queue in the cycle the resampler takes the
+  head is tested in the sync unit testbench (``sync_full_take``) only, not
+  at the top level.
 
 Known issues
 ------------
