@@ -74,15 +74,12 @@ reached.
 Results
 -------
 
-The figures below were measured on release 1.0.1 with the 58 tests of
-``dv/fe/tests/top.list``, on three jobs of the shared machine. ``make
-coverage-fe`` ended after 18 tests, when its make process was terminated by a
-signal whose cause was not found. The other 40 tests were then run in the same
-build by ``scripts/coverage.py`` with ``--reuse-build`` and ``--only``, and
-the data of all 58 were merged and reported by the script's own merge and
-report, called through a wrapper that reads each test's data instead of running
-it again. Every test passed in this build, and no exclusion was noted as
-unused or covered.
+The figures below were measured on release 1.0.1 by ``make coverage-fe`` with
+the 58 tests of ``dv/fe/tests/top.list``, in the run of ``.ci/run`` on a clean
+clone on eight cores. Every test passed in this build, and no exclusion was
+noted as unused or covered. An earlier run on the shared machine ended after
+18 tests when its process was ended in error from another run, and its data
+merged with a run of the other 40 tests gave the same figures.
 
 .. list-table:: Coverage by unit
    :header-rows: 1
