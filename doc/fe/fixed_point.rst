@@ -194,13 +194,15 @@ modulo :math:`2^{48}`).
 Pairing
 -------
 
-At a completion the copied registers give, for each class :math:`c` with
-:math:`D_c \neq 0`, the tolerance
+A class :math:`c` is in use when both :math:`D_c` and :math:`N_c` are
+non-zero; a class not in use pairs nothing. At a completion the copied
+registers give, for each class :math:`c` in use, the tolerance
 :math:`\tau_c = \lfloor D_c \cdot \mathrm{DOPPLER\_TOL} / 2^{20} \rfloor + 2`,
-and the ageing span :math:`S = \max_c (D_c + \tau_c)` (0 with no class in use). A completion recomputes :math:`S` also when its
+and the ageing span :math:`S = \max_c (D_c + \tau_c)` over the classes in use
+(0 with no class in use). A completion recomputes :math:`S` also when its
 cluster is discarded.
 The history entries are tried from the oldest. For entry :math:`e` the spacing
-is :math:`d = t_{new} - t_e`, and class :math:`c` fits when
+is :math:`d = t_{new} - t_e`, and class :math:`c` in use fits when
 :math:`D_c - \tau_c \leq d \leq D_c + \tau_c`. The first entry with a fitting
 class pairs, with the lowest fitting class. That entry and every later entry
 leave the history and the new cluster is not stored. With no fitting entry the

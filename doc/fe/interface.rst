@@ -155,10 +155,16 @@ idle when each one is offered.
 The baseband samples are numbered by a 32-bit sample count. The first
 baseband sample after reset has count 0, and each later one the next count,
 modulo :math:`2^{32}`. A write to SAMPLE_COUNT (allowed only while ENABLE is
-clear) gives its value to the next baseband sample that the ddc completes
-after the load reaches it. A sample already waiting on the ddc's output keeps
-its count, and a load in the cycle a sample completes applies to the sample
-after it. SAMPLE_COUNT reads the count that the next completed sample will
+clear) loads the count in the cycle after its access phase, and gives its
+value to the next baseband sample that the ddc completes after that cycle. The
+ddc completes the sample of a beat taken in cycle :math:`p` in cycle
+:math:`p + 72` and offers it to the ring from :math:`p + 73`. A sample already
+waiting on the ddc's output, or waiting there for its write slot, keeps its
+count, and a load in the cycle a sample completes applies to the sample after
+it. Such a sample of the old numbering is still written to the ring, but FILL
+does not count it, so it is never readable under the ring rule, which
+admits only samples counted by the fill (Doppler front end microarchitecture,
+section "Sample ring"). SAMPLE_COUNT reads the count that the next completed sample will
 carry. A SAMPLE_COUNT write with no strobe set loads nothing. Every comparison
 of two sample counts in the block is modular: the difference is taken modulo
 :math:`2^{32}` and read as a signed number.
@@ -363,8 +369,11 @@ is ignored. A write takes effect in the cycle after its access phase.
      - FILL
      - RO
      - 0
-     - bits 13:0, samples written to the ring since reset or since the last
-       SAMPLE_COUNT write, saturating at 8,192
+     - bits 13:0, samples of the current numbering written to the ring:
+       since reset, or since the last SAMPLE_COUNT load those that completed
+       after the load's cycle, saturating at 8,192. A sample that keeps a
+       count of the old numbering (section "Converter stream") is written but
+       not counted. FILL reads 0 from the cycle after the load.
    * - 0x03C
      - IRQ_STATUS
      - RW1C
@@ -411,7 +420,8 @@ is ignored. A write takes effect in the cycle after its access phase.
      - RW
      - 4096 (c = 0), 0
      - bits 12:0, chirp spacing :math:`D` of class c, 0 (class unused) or 64
-       to 6,144
+       to 6,144. A class is in use when both its :math:`D` and its
+       :math:`N` are non-zero.
    * - 0x084 + 16c
      - FORMAT_L[c]
      - RW
@@ -422,7 +432,10 @@ is ignored. A write takes effect in the cycle after its access phase.
      - FORMAT_N[c]
      - RW
      - 2944 (c = 0), 0
-     - bits 15:0, number of output samples :math:`N`, 1 to 65,535
+     - bits 15:0, number of output samples :math:`N`, 1 to 65,535. A class
+       whose :math:`N` is 0 (the reset value of classes 1 to 7) is unused
+       whatever its :math:`D`: it pairs no arrivals and does not count in the
+       ageing span. The table is read at each cluster completion.
 
 Illegal writes, answered with ``pslverr``:
 

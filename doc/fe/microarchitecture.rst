@@ -88,9 +88,12 @@ it forwards the held sample to a reader of that word.
 A sample taken from the ddc in cycle :math:`a` pulses ``written`` and updates
 ``newest`` and ``fill`` in cycle :math:`a + 1`, and every read granted from
 then on returns it. After reset ``newest`` holds all ones, so the first sample
-(count 0) is one past it. A sample taken in the cycle of a SAMPLE_COUNT load
-still becomes the newest, but the load clears the fill and drops the held even
-sample, so nothing written before the load can be read.
+(count 0) is one past it. A SAMPLE_COUNT load clears the fill and drops the
+held even sample. The ddc marks a sample stale on ``enm_fe_bb_if`` when it
+completed in or before the cycle of the load, so it carries a count of the old
+numbering; a stale sample is written and becomes the newest, but the fill does
+not count it. Stale samples are taken only while the fill is 0, since the ddc
+offers its samples in order, so nothing of the old numbering can be read.
 
 The age of sample :math:`t` is :math:`\mathit{newest} - t`, modulo
 :math:`2^{32}` and read as signed. A reader may use sample :math:`t` only when

@@ -206,6 +206,18 @@ module enm_fe_ddc
     end
   end
 
+  // A sample that completes in the cycle of a load, or waits on the output when a load comes,
+  // keeps the old numbering and is marked stale.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bb.stale <= 1'b0;
+    end else if (filter_done) begin
+      bb.stale <= ctrl.count_load;
+    end else if (ctrl.count_load) begin
+      bb.stale <= 1'b1;
+    end
+  end
+
   // A load in the cycle of an output applies to the sample after it. The count steps in
   // halves, count_q low and count_high_q high, with the high half one ahead registered from
   // the value the count takes.

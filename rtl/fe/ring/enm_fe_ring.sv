@@ -82,7 +82,7 @@ module enm_fe_ring
       end
       if (ctrl.count_load) begin
         fill_q <= '0;
-      end else if (accept && (fill_q != FillW'(RingSamples))) begin
+      end else if (accept && !bb.stale && (fill_q != FillW'(RingSamples))) begin
         fill_q <= fill_q + 1'b1;
       end
     end

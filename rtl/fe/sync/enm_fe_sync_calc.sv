@@ -309,7 +309,7 @@ module enm_fe_sync_calc
 
   always_ff @(posedge clk) begin
     if (state == SpanBound) begin
-      class_used[class_index] <= span_spacing != '0;
+      class_used[class_index] <= (span_spacing != '0) && (formats[class_index].length != '0);
       class_low[class_index]  <= BoundW'(span_spacing) - tau;
       class_high[class_index] <= BoundW'(span_spacing) + tau;
     end
