@@ -17,8 +17,9 @@ The block has one clock (``clk``, 96 MHz) and one active-low reset (``rst_n``),
 sampled on the rising edge of ``clk``. While ``rst_n`` is low every ``tready``
 output is low, every ``tvalid`` output is low and ``irq`` is low. APB accesses
 during reset complete with ``pready`` high, read zero and have no effect. The
-first clock edge with ``rst_n`` high is the first cycle of normal operation, and
-every port may take a transfer in that cycle.
+first clock edge with ``rst_n`` high is the first cycle of normal operation.
+``s_llr_tready`` and ``s_pay_tready`` are high in that cycle, so a beat offered
+on either input stream is accepted in it.
 
 The block sees no setup phase during reset. An access whose setup phase falls in
 reset and whose access phase falls in the first cycle after it is therefore
@@ -297,7 +298,7 @@ delivery record clears that record, whatever row it matches.
      - NACK naming inc 0, late flag
    * - idle, or counting with other seq
      - inc 0, erased
-     - enters counting with count 1, counted as erased
+     - enters counting with count 1 unless it fails, counted as erased
      - NACK naming inc 0, or FAIL if the maximum count is 1
    * - idle, or counting with other seq
      - inc 0, not erased
@@ -338,7 +339,7 @@ delivery record clears that record, whatever row it matches.
    * - active, other seq
      - inc 0, erased
      - old frame abandoned and counted, buffer freed, enters counting with count
-       1
+       1 unless it fails
      - NACK naming inc 0, or FAIL if the maximum count is 1
    * - active, other seq
      - inc 0, not erased
@@ -378,7 +379,9 @@ A NACK names the lowest increment not yet received. When all five have been
 received it names them again in order, starting after the increment it last
 named (4 is followed by 0). The transmission count increments on every erased or
 combined burst of the frame. When it reaches the maximum (register MAX_TX) and
-the decode fails or the burst was erased, the frame fails.
+the decode fails or the burst was erased, the frame fails. A FAIL, also one on
+an erased burst, leaves the process idle without a delivery record and frees
+its buffer if it holds one.
 
 Combining
 ~~~~~~~~~
@@ -391,11 +394,11 @@ the burst's own process.
 Pool and shares
 ~~~~~~~~~~~~~~~
 
-The 32 soft buffers are shared by all links. A new frame gets a buffer when its
-link holds fewer buffers than the share (register SHARE) or when the free
-buffers exceed the sum, over the other links, of what each is still owed (share
-minus buffers held, where positive). Otherwise the burst is refused as busy. The
-buffer with the lowest number among the free ones is allocated.
+The 32 soft buffers are shared by all links. A new frame gets a buffer when one
+is free and either its link holds fewer buffers than the share (register SHARE)
+or the free buffers exceed the sum, over the other links, of what each is still
+owed (share minus buffers held, where positive). Otherwise the burst is refused
+as busy. The buffer with the lowest number among the free ones is allocated.
 
 Lifetime and timeouts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -446,10 +449,10 @@ process has no lifetime, so a node that gives up a frame while its process is
 counting leaves the count behind, and a later frame with the same sequence
 number continues it. This is a residual case like the one above.
 
-The count is compared with MAX_TX as at least, so lowering MAX_TX fails a frame
-at its next transmission. The erased flag of a decision is set only on bursts
-counted as erased, and the expired flag on ACK and FAIL when the lifetime passed
-during the decode.
+The count is compared with MAX_TX as at least, so a frame whose count has
+reached a lowered MAX_TX fails at its next erased burst or failed decode. The
+erased flag of a decision is set only on bursts counted as erased, and the
+expired flag on ACK and FAIL when the lifetime passed during the decode.
 
 A flush (register FLUSH) visits the 32 processes of one link in order. Each
 loses its delivery record and becomes idle. An active process's buffer is freed
@@ -484,7 +487,7 @@ with ``tlast``.
      -
    * - 14:12
      - seq
-     -
+     - the burst's sequence number, for TIMEOUT the timed-out frame's
    * - 17:15
      - next_inc
      - increment named by NACK and BUSY, zero otherwise
@@ -601,11 +604,12 @@ Registers
 The registers are 32 bits wide at word addresses. Accesses complete in their
 access phase (``pready`` high). ``pstrb`` is honoured per byte on writable
 registers, and a value is checked after the strobes are applied, so a write
-with no strobe set changes nothing and succeeds. An access to an unmapped or
-unaligned address, a write to a read-only register, or a write of an illegal
-value completes with ``pslverr`` high and changes nothing. Bits outside a
-register's fields read zero and are ignored on write. Reading COUNTER_CLEAR
-returns zero. ``pprot`` is ignored.
+with no strobe set to a writable register changes nothing and succeeds, except
+a write to FLUSH while a flush runs. A write to a read-only register is refused
+whatever its strobes. An access to an unmapped or unaligned address, a write to
+a read-only register, or a write of an illegal value completes with ``pslverr``
+high and changes nothing. Bits outside a register's fields read zero and are
+ignored on write. Reading COUNTER_CLEAR returns zero. ``pprot`` is ignored.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -757,5 +761,7 @@ write in that cycle leaves the cause set. A read that follows a COUNTER_CLEAR
 write, back to back or later, returns zero for every counter that has not
 counted an event since. The timebase counts cycles up to TICK_DIV, so a
 TICK_DIV written below the running count gives a tick in the next cycle. A
-configuration write takes effect for operations that start after it. A lifetime
+configuration write takes effect for operations that start after it. A
+decode's outcome uses MAX_TX of the cycle in which it is decided, so MAX_TX
+lowered during a decode already applies to that decode. A lifetime
 lowered below a buffer's age times that buffer out at the next opportunity.

@@ -232,9 +232,9 @@ first pass that starts after :math:`S`, and its group carries the mark. The
 swap takes place in the same way whether ENABLE is set or not.
 
 Generation reads the shadow set while the commit is pending, and every write
-to STEER, BEAM_MASK or CHAN_MASK, and every COMMIT write, whose access phase
-is in a cycle in which the commit is pending is refused with ``pslverr`` and has
-no effect.
+with a strobe set to STEER, BEAM_MASK or CHAN_MASK, and every COMMIT write of a
+one, whose access phase is in a cycle in which the commit is pending is refused
+with ``pslverr`` and has no effect.
 
 Registers
 ---------
@@ -370,7 +370,7 @@ Refused writes, answered with ``pslverr``:
      - Refused when
    * - CTRL setting ENABLE (from clear)
      - STATUS bit 1 is clear
-   * - COMMIT with bit 0 set, STEER, BEAM_MASK, CHAN_MASK
+   * - COMMIT of a one, or STEER, BEAM_MASK or CHAN_MASK with a strobe set
      - a commit is pending in the cycle of the access phase
    * - STEER
      - the delay is above 49,152, or some but not all strobes are set
@@ -527,8 +527,9 @@ meet on one register or resource in one cycle, the outcome is as follows.
      - Outcome
    * - the swap and a pass that could start
      - the swap takes place and the pass starts in the next cycle
-   * - a COMMIT, STEER, BEAM_MASK or CHAN_MASK write whose access phase is in
-       the swap cycle :math:`S`
+   * - a COMMIT write of a one, or a write with a strobe set to STEER,
+       BEAM_MASK or CHAN_MASK, whose access phase is in the swap cycle
+       :math:`S`
      - refused, because the commit is pending through :math:`S`. The same
        write in :math:`S + 1` is accepted
    * - a write that clears ENABLE with its access phase in the cycle of a pass

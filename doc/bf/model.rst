@@ -110,14 +110,6 @@ Choices where the specification is silent
 
    * - Case
      - Choice in the model
-   * - COMMIT write with ``pstrb[0]`` clear or bit 0 zero while a commit is
-       pending
-     - succeeds and does nothing (the refused-writes table), although section
-       "Steering" says every COMMIT write is refused while pending
-   * - STEER, BEAM_MASK or CHAN_MASK write with no strobe set while a commit
-       is pending
-     - refused, the pending rule taking precedence over the rule that a write
-       with no strobe succeeds
    * - STEER write with no strobe set and no commit pending
      - succeeds and changes nothing
    * - events that set the mark

@@ -275,8 +275,9 @@ Registers
 The registers are 32 bits wide at word addresses. Every access completes in
 its access phase (``pready`` high out of reset). ``pstrb`` is honoured per
 byte on writable registers, and a value is checked after the strobes are
-applied, so a write with no strobe set changes nothing and succeeds, also
-where ENABLE would refuse the value. On IRQ_STATUS, REPLICA_DATA and
+applied, so a write with no strobe set to a writable register changes nothing
+and succeeds, also where ENABLE would refuse the value. A write to a read-only
+register is refused whatever its strobes. On IRQ_STATUS, REPLICA_DATA and
 COUNTER_CLEAR a byte without its strobe counts as zero. An access
 to an unmapped or unaligned address, a write to a read-only register, or a
 write of an illegal value completes with ``pslverr`` high and changes nothing.
@@ -457,11 +458,12 @@ Illegal writes, answered with ``pslverr``:
    * - FORMAT_N[c]
      - the value is 0
 
-A REPLICA_DATA write with neither of ``pstrb[1:0]`` set changes nothing and
-does not advance REPLICA_ADDR, and a byte without its strobe is loaded as
-zero. REPLICA_COUNT counts the leading entries loaded: a REPLICA_DATA write at an
-address equal to REPLICA_COUNT increments it, and a write at any other address
-leaves it unchanged. It is cleared only by reset.
+While ENABLE is set, every REPLICA_DATA write with a strobe set is refused.
+While it is clear, a REPLICA_DATA write with neither of ``pstrb[1:0]`` set
+changes nothing and does not advance REPLICA_ADDR, and a byte without its
+strobe is loaded as zero. REPLICA_COUNT counts the leading entries loaded: a
+REPLICA_DATA write at an address equal to REPLICA_COUNT increments it, and a
+write at any other address leaves it unchanged. It is cleared only by reset.
 
 When registers take effect
 --------------------------

@@ -54,8 +54,9 @@ Errors
      - zero, no error
 
 A write is merged with the current value byte by byte under ``pstrb``, and
-the merged field is checked. A write with ``pstrb`` zero is therefore legal
-and changes nothing. Bits outside a register's fields are ignored on write
+the merged field is checked. A write with ``pstrb`` zero to a writable
+register is therefore legal and changes nothing, except a write to FLUSH while
+a flush runs. A write to a read-only register is refused whatever its strobes. Bits outside a register's fields are ignored on write
 and read as zero.
 
 Configuration

@@ -267,11 +267,10 @@ process whose burst is in flight waits until that burst's decision, so the
 outcome's packet is sent first. ``flush_busy`` is high from the start until the
 last step's decision.
 
-Decisions
----------
+Corner cases
+------------
 
-The interface specification leaves the following open. The manager behaves as
-listed.
+The manager resolves the following cases as listed.
 
 .. list-table::
    :header-rows: 1
@@ -288,11 +287,13 @@ listed.
    * - NACK after all five increments with none named
      - the last named increment starts at 4, so the first repeat names 0
    * - maximum count
-     - compared with ≥, so a lowered MAX_TX fails the frame at its next
-       transmission. The count saturates at 15.
+     - compared with ≥ when the outcome is decided, so a frame whose count
+       has reached a lowered MAX_TX fails at its next erased burst or failed
+       decode, also that of a decode running at the write. The count
+       saturates at 15.
    * - FAIL of an erased burst
-     - the process becomes idle without a record and its buffer, if any, is
-       freed
+     - the decision writes the entry idle without a record and frees the
+       buffer of an active entry, as for the FAIL of a decode
    * - late burst on a counting process of another frame
      - the process keeps counting
    * - flush request while a flush runs

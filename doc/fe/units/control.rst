@@ -15,9 +15,10 @@ The unit registers the replica load and the sample count load before they
 leave it. A REPLICA_DATA write reaches the replica RAM one cycle after its
 access phase, with the address that REPLICA_ADDR held at the access, and a
 SAMPLE_COUNT write reaches the ddc one cycle after its access phase.
-REPLICA_COUNT advances when the loaded address equals it. Because every
-replica and sample count write is refused while ENABLE is set, the
-correlator's RAM port is never shared between a load and a correlation.
+REPLICA_COUNT advances when the loaded address equals it. While ENABLE is
+set, every replica and sample count write with a strobe set is refused and
+one without changes nothing, so the correlator's RAM port is never shared
+between a load and a correlation.
 
 Counters and interrupt
 ----------------------
