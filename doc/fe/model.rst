@@ -43,22 +43,30 @@ stage, and each stage can be driven alone.
      - ``FeModel``, ``run_model``, ``setup_writes``
      - converter beats, register writes, FIFO drops and m_bb stalls to
        bursts, counters and interrupt causes
+   * - converter stream cycles
+     - ``sample_cycles``, ``keeps_old_count``, ``fill_at``
+     - the cycle in which the ddc takes a sample's last beat to its
+       completion and acceptance cycles, the numbering it keeps under a
+       SAMPLE_COUNT load, and FILL for a read in a given cycle
 
 The correlator sums are computed in double precision, which is exact because
 every partial sum is an integer below :math:`2^{53}`. ``Sync.feed_block``
 skips stretches with no open cluster and no sample above the threshold, and
 the unit tests show it equal to feeding one sample at a time. The sync stage
 reads its registers from a settings object that the caller may change
-between samples, and takes a copy at each completion as the block does. The
-queue occupancy at a pairing is supplied by the caller.
+between samples, and takes a copy at each completion as the block does. A
+class takes part in pairing and in the ageing span only while both its D and
+its N are non-zero (``class_in_use``). The queue occupancy at a pairing is
+supplied by the caller.
 
 ``FeModel`` is a transaction-level model of the whole block. Time is counted
 in converter beats. A register write listed at beat m is applied after every
 effect of the beats before it and before beat m enters the block, and a write
 of the pseudo-register ``RESET`` resets the block there. A test must place
 each write far enough from the processing of a baseband sample for this order
-to hold in the RTL too. Beats that the RTL drops in its input FIFO are given
-to the model by index, because the drop depends on cycle timing. The output
+to hold in the RTL too, except a SAMPLE_COUNT load (below). Beats that the
+RTL drops in its input FIFO are given to the model by index, because the drop
+depends on cycle timing. The output
 side assumes the resampler is never slower than the ring, so a burst advances
 as soon as the samples it needs are written. m_bb is ready except in stall
 windows given by beat index, and in a stall a burst is cut when the oldest
@@ -67,6 +75,18 @@ leaves the queue when its burst starts, so two records can wait behind the
 burst in progress. Bursts cut by a clear of ENABLE or by a stall depend on
 cycle timing, so a checker compares them as a prefix of the model's full
 burst followed by the cut beat.
+
+A SAMPLE_COUNT load listed at beat m leaves every sample made by the earlier
+beats in the old numbering. Such a sample stays in the model's store, but FILL
+counts only the samples from beat m on, and the ring rule admits only those,
+so nothing of the old numbering is readable. The beat at which a load is
+listed follows from its cycle. The ddc completes the sample whose last beat it
+takes in cycle p in cycle p + 72, and a load acting in that cycle or later
+leaves the sample in the old numbering (``keeps_old_count``), so the load is
+listed after that beat. A load acting earlier is listed before it.
+``fill_at`` applies the same rule cycle by cycle and counts a sample from the
+cycle after the ring accepts it, which is p + 73 for an even count and up to
+3 cycles later for an odd count waiting for the ring's write slot.
 
 Signal models
 -------------

@@ -36,11 +36,12 @@ and ``$error``.
        its cycle number after reset has a given value modulo 4. It also
        issues register accesses, resets, sink modes, output triggers, target
        requests and the final check in file order.
-   * - irq marks and timed writes
-     - A mark records the first cycle, counted from the end of reset, in
-       which ``irq`` is high. A timed write has its access phase a given
-       number of cycles after a mark of an earlier run, in the same count
-       from the end of its own reset, and fails the test when the APB is
+   * - marks and timed writes
+     - A mark records a cycle, counted from the end of reset: the first in
+       which ``irq`` is high, or that of the last converter beat. A timed
+       write has its access phase a given number of cycles after a mark,
+       of an earlier run (``irq``) in the same count from the end of its own
+       reset, or of the same run (beat), and fails the test when the APB is
        busy in that cycle.
    * - converter driver
      - Offers each beat for one cycle, as a converter that cannot wait, and
@@ -107,6 +108,11 @@ Every test applies these checks:
   generator computes which beats are kept from their arrival cycles and the
   FIFO's service (interface specification, section "Converter stream"), and
   the model is fed with exactly those beats.
+- Where a SAMPLE_COUNT write is timed against a converter beat, the generator
+  finds from the completion cycle of that beat's sample whether the load
+  leaves the sample in the old numbering, and gives the write to the model
+  after or before that beat (Doppler front end models, section "Bit-exact
+  model").
 - Every input beat is taken on time. An output trigger that never fires is
   an error.
 
@@ -176,9 +182,14 @@ about them, the multipath tests included.
      - the carrier phase is held to saturate the ddc, and only saturated
        windows may pass
    * - pair_race, replica_enabled, replica_length, count_wrap, status_detect,
-       the register tests and the reset tests
+       count_load_complete, count_load_waiting, count_load_sweep, the
+       register tests and the reset tests
      - the registers named in their rows below
      - the register is the subject
+   * - format_unused_class, format_unused_span
+     - FORMAT_D, FORMAT_L and FORMAT_N of class 0, and FORMAT_D of one more
+       class with its FORMAT_N left at 0
+     - a class with N at 0 is the subject
 
 For multipath_echo, multipath_ten, multipath_rising and multipath_many the
 generator also checks that the model reads the burst off the path that the
@@ -306,6 +317,41 @@ outcome into ``expected.txt``.
    * - count_wrap
      - SAMPLE_COUNT loaded so that the count wraps between the two chirps
      - FR-5
+   * - count_load_complete
+     - From reset with ENABLE clear, four beats 300 cycles apart, a write of
+       0x12345670 to SAMPLE_COUNT with its access phase 72 cycles after the
+       fourth beat, so the load acts in the cycle in which sample 0
+       completes, and four more beats. FILL reads 0 and SAMPLE_COUNT
+       0x12345670 after sample 0 is written, then 1 and 0x12345671 after the
+       next sample
+     - FR-5
+   * - count_load_waiting
+     - As count_load_complete with sample 1, whose odd count waits 3 cycles
+       for the ring's write slot, and a load acting in the second cycle of
+       that wait. FILL and SAMPLE_COUNT are read after it and after each of
+       the next two samples
+     - FR-5
+   * - count_load_sweep
+     - The load's cycle from 3 cycles before a sample's completion to 3
+       cycles after its acceptance, for an even sample (8 cycles) and for an
+       odd one that waits 3 cycles for its write slot (11 cycles). Each point
+       starts a numbering of the sample's parity with a load away from any
+       sample and loads a count of the same parity around the sample. FILL
+       and SAMPLE_COUNT are read after that sample and after the next
+     - FR-5
+   * - format_unused_class
+     - Class 0 with D 200 and N 8, FORMAT_D2 150 with FORMAT_N2 left at 0,
+       replica 64. A burst with its chirps 150 samples apart pairs with
+       nothing and both clusters age out, then a burst with its chirps 200
+       apart is output whole in class 0 with TLAST
+     -
+   * - format_unused_span
+     - Class 0 as in format_unused_class and FORMAT_D3 6,144 with FORMAT_N3
+       left at 0, so the ageing span stays 202 from the start of detection
+       and after each completion. STATUS and UNPAIRED read 300 samples after
+       a chirp pair 400 samples apart show both clusters aged out, and a
+       burst of class 0 follows
+     -
    * - reset_mid_burst
      - Reset halfway through a burst's input, a read of VERSION whose setup
        phase is in the last reset cycle (it reads zero), then a burst
@@ -528,6 +574,11 @@ are reached by the tests named.
      - overrun
    * - a cluster with no arrival, discarded
      - multipath_rising
+   * - a SAMPLE_COUNT load in the completion cycle of a sample, and while an
+       odd-count sample waits for its write slot
+     - count_load_complete, count_load_waiting, count_load_sweep
+   * - a class with D set and N at 0, for pairing and for the ageing span
+     - format_unused_class, format_unused_span
 
 Line and branch coverage of the front end and the cover points of its
 checkers are measured in Verilator by ``make coverage-fe``, described in the
@@ -626,8 +677,9 @@ Design review coverage
      - multipath_rising
    * - FR-5
      - count_wrap (wrap), reset_mid_burst, reset_mid_output and
-       reset_mid_load (fill after reset), replica_length (length beyond the
-       entries loaded)
+       reset_mid_load (fill after reset), count_load_complete,
+       count_load_waiting and count_load_sweep (fill after a SAMPLE_COUNT
+       load), replica_length (length beyond the entries loaded)
    * - FR-6
      - enable_queued and enable_mid_burst
    * - FR-7

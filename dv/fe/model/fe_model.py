@@ -186,6 +186,49 @@ class Ddc:
         return rails[0], rails[1], counts
 
 
+# converter stream cycles
+
+FIFO_DEPTH = 4
+DDC_BUSY = 18
+DDC_COMPLETE = 72
+RING_OFFER = 73
+SLOT_FRAME = 4
+WRITE_SLOT = 1
+LOAD_DELAY = 1
+
+
+def ring_accept(offer, count):
+    # an odd count waits for the ring's write slot, cycles counted from the first after reset
+    if count & 1:
+        return offer + (WRITE_SLOT - offer) % SLOT_FRAME
+    return offer
+
+
+def sample_cycles(taken, count):
+    """Completion and acceptance cycles of the sample whose last beat the ddc takes in cycle
+    taken, with STATUS bit 0 clear."""
+    return taken + DDC_COMPLETE, ring_accept(taken + RING_OFFER, count)
+
+
+def keeps_old_count(load, taken):
+    """Whether a SAMPLE_COUNT load acting in cycle load leaves that sample in the old numbering.
+    Such a sample is still written to the ring but FILL does not count it."""
+    return load >= taken + DDC_COMPLETE
+
+
+def fill_at(read, samples, load=None):
+    """FILL for a read with its access phase in cycle read. samples holds (taken, count) of each
+    sample since reset, with the count it carries, and load is the cycle of the last load."""
+    fill = 0
+    for taken, count in samples:
+        if ring_accept(taken + RING_OFFER, count) >= read:
+            continue
+        if load is not None and keeps_old_count(load, taken):
+            continue
+        fill += 1
+    return min(fill, FILL_MAX)
+
+
 # correlation
 
 def replica_energy(replica_i, replica_q):
@@ -261,9 +304,14 @@ class Settings:
         )
 
 
+def class_in_use(settings, c):
+    return settings.format_d[c] != 0 and settings.format_n[c] != 0
+
+
 def tolerances(settings):
+    # None for a class not in use, which pairs nothing and has no part in the ageing span
     return [
-        (settings.format_d[c] * settings.doppler_tol >> 20) + 2 if settings.format_d[c] else None
+        (settings.format_d[c] * settings.doppler_tol >> 20) + 2 if class_in_use(settings, c) else None
         for c in range(CLASSES)
     ]
 
@@ -758,7 +806,8 @@ class SampleStore:
 
 
 # A write listed at beat m is applied after every effect of the beats before m, and
-# before beat m enters the block. Dropped beats are lost in the input FIFO. m_bb is
+# before beat m enters the block. A SAMPLE_COUNT load there leaves every sample made by
+# the earlier beats in the old numbering, out of FILL and the ring rule. Dropped beats are lost in the input FIFO. m_bb is
 # ready except in the stall windows, given as [first beat, end beat) ranges.
 class FeModel:
     def __init__(self, stalls=(), pop_at_start=True):

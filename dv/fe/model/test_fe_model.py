@@ -675,3 +675,124 @@ def test_every_short_class_in_one_stream():
         positions = (burst.record.start * 2**14 + np.arange(burst.record.length) * burst.record.step) / 2**30
         assert np.max(np.abs(positions - truth.positions)) < 0.5
     assert model.counters["UNPAIRED"] == 0
+
+
+# sample count loads
+
+def test_sample_cycles_and_write_slot():
+    # taken in cycle 1: complete in 73, offered from 74, an odd count waits for a cycle 1 mod 4
+    assert fm.sample_cycles(1, 0) == (73, 74)
+    assert fm.sample_cycles(1, 1) == (73, 77)
+    assert fm.sample_cycles(4, 1) == (76, 77)
+    assert [fm.sample_cycles(t, 3)[1] % 4 for t in range(8)] == [1] * 8
+
+
+@pytest.mark.parametrize("count", [0, 1])
+def test_load_around_a_completion(count):
+    # the sample of a beat taken in cycle 1 keeps the old count for a load in its completion
+    # cycle or later, and FILL never counts it; the next sample starts the new fill
+    taken = 1
+    complete, accept = fm.sample_cycles(taken, count)
+    for load in range(complete - 3, accept + 4):
+        stale = fm.keeps_old_count(load, taken)
+        assert stale == (load >= complete)
+        assert fm.fill_at(load + 1, [(taken, count)], load) == 0
+        assert fm.fill_at(accept + 1, [(taken, count)], load) == int(not stale)
+        assert fm.fill_at(accept, [(taken, count)], load) == 0
+        following = [(taken, count), (taken + 1200, count + 1)]
+        assert fm.fill_at(taken + 1300, following, load) == 2 - int(stale)
+
+        model = fm.FeModel()
+        beats = np.zeros(8, dtype=np.int64)
+        model.run(beats[:4], writes=[] if stale else [(3, "SAMPLE_COUNT", 0x12345670)])
+        if stale:
+            assert model.write("SAMPLE_COUNT", 0x12345670)
+        assert model.read("FILL") == int(not stale)
+        assert model.read("SAMPLE_COUNT") == 0x12345670 + int(not stale)
+        model.run(beats[4:])
+        assert model.read("FILL") == 2 - int(stale)
+        assert model.read("SAMPLE_COUNT") == 0x12345671 + int(not stale)
+        # the sample of the old numbering is never readable
+        assert model._state(0, model.newest) == ("gone" if stale else "ok")
+
+
+def test_fill_reads_zero_after_a_load_and_ignores_earlier_samples():
+    samples = [(1 + 400 * k, k) for k in range(5)]
+    assert fm.fill_at(2000, samples) == 5
+    assert fm.fill_at(1000, samples, load=900) == 0
+    assert fm.fill_at(2000, samples, load=900) == 2
+    model = fm.FeModel()
+    model.run(np.zeros(20, dtype=np.int64))
+    assert model.read("FILL") == 5
+    assert model.write("SAMPLE_COUNT", 77) and model.read("FILL") == 0
+    assert model.write("SAMPLE_COUNT", 0x12345678, strobe=0) and model.read("SAMPLE_COUNT") == 77
+
+
+# classes in use
+
+def pair_stream(spacings, start=1000.0, apart=3000.0):
+    peaks = []
+    for k, spacing in enumerate(spacings):
+        peaks += [(start + apart * k, 3000.0), (start + apart * k + spacing, 3000.0)]
+    return peak_stream(int(start + apart * len(spacings) + 1000), peaks)
+
+
+def test_class_with_zero_length_is_not_in_use():
+    settings = fm.Settings()
+    settings.format_d[0], settings.format_n[0] = 200, 8
+    settings.format_d[2] = 150
+    assert fm.tolerances(settings)[2] is None and fm.tolerances(settings)[0] == 2
+    sync = fm.Sync(settings)
+    sync.settings.cluster_span = 64
+    sync.start()
+    corr_i, corr_q, metric = pair_stream([150, 200])
+    events = feed_all(sync, np.arange(corr_i.size), corr_i, corr_q, metric, metric > 500**2)
+    (record,) = records(events)
+    assert record.format_class == 0 and record.length == 8 and record.sequence == 0
+    assert record.second_time - record.first_time == 200
+    assert [e.payload.time for e in events if e.kind == "unpaired"] == [1000, 1150]
+
+    # the same class pairs once its N is written
+    settings.format_n[2] = 8
+    sync = fm.Sync(settings)
+    sync.start()
+    events = feed_all(sync, np.arange(corr_i.size), corr_i, corr_q, metric, metric > 500**2)
+    assert [r.format_class for r in records(events)] == [2, 0]
+
+
+def test_class_with_zero_length_has_no_part_in_the_ageing_span():
+    settings = fm.Settings()
+    settings.format_d[0], settings.format_n[0] = 200, 8
+    settings.format_d[3] = 6144
+    assert fm.ageing_span(settings) == 202
+    settings.format_n[0] = 0
+    assert fm.ageing_span(settings) == 0
+    settings.format_n[0] = 8
+    settings.cluster_span = 64
+
+    # a pair that fits no class: each entry leaves after the sample 202 after its time, when
+    # the next sample is 203 after it
+    sync = fm.Sync(settings)
+    sync.start()
+    assert sync.span == 202
+    corr_i, corr_q, metric = pair_stream([400])
+    events = feed_all(sync, np.arange(corr_i.size), corr_i, corr_q, metric, metric > 500**2)
+    unpaired = [e for e in events if e.kind == "unpaired"]
+    assert [e.payload.time for e in unpaired] == [1000, 1400]
+    assert [e.count for e in unpaired] == [1000 + 202, 1400 + 202]
+    assert sync.span == 202
+
+
+def test_float_model_follows_the_class_rule():
+    import fe_float as ff
+    settings = fm.Settings()
+    settings.format_d[0], settings.format_n[0] = 200, 8
+    settings.format_d[2] = 150
+    settings.cluster_span = 64
+    sync = ff.FloatSync(settings)
+    sync.start()
+    assert sync.span == 202
+    corr_i, corr_q, metric = pair_stream([150, 200])
+    events = feed_all(sync, np.arange(corr_i.size), corr_i, corr_q, metric, metric > 500**2)
+    assert [r.format_class for r in records(events)] == [0]
+    assert sum(e.kind == "unpaired" for e in events) == 2

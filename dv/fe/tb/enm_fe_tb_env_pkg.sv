@@ -144,6 +144,10 @@ package enm_fe_tb_env_pkg;
           ok = $sscanf(line, "%s %s", word, name) == 2;
           if (ok) watch(name);
         end
+        "mark": begin
+          ok = $sscanf(line, "%s %s", word, name) == 2 && beat_cycle.size() > 0;
+          if (ok) mark_beat(name);
+        end
         "at": timed_write(line, ok);
         "target": ok = set_target(line);
         "drain": begin
@@ -207,8 +211,14 @@ package enm_fe_tb_env_pkg;
       join_none
     endtask
 
-    // A write whose access phase is a given number of cycles after an irq mark, in the same
-    // count from the end of reset.
+    // the cycle of the last input beat, in the count of watch marks
+    function automatic void mark_beat(string name);
+      marks[name] = last_beat - epoch;
+      tb_note($sformatf("beat mark %s in cycle %0d after reset", name, marks[name]));
+    endfunction
+
+    // A write whose access phase is a given number of cycles after a mark, in the same count
+    // from the end of reset.
     task automatic timed_write(string line, output bit ok);
       string word;
       string name;
@@ -223,7 +233,7 @@ package enm_fe_tb_env_pkg;
                    expect_error) == 8 && action == "w";
       if (!ok) return;
       if (!marks.exists(name)) begin
-        tb_error($sformatf("no irq mark %s for a timed write", name));
+        tb_error($sformatf("no mark %s for a timed write", name));
         return;
       end
       target = epoch + marks[name] + offset;

@@ -109,6 +109,11 @@ class Scene:
         self.ops.append(("at", name, offset, fm.register_offset(register), value & fm.MASK32,
                          model_beat))
 
+    def count_load(self, offset, value):
+        """A SAMPLE_COUNT write with its access phase offset cycles after the last input beat,
+        which must complete a baseband sample and reach an empty FIFO and a free ddc."""
+        self.ops.append(("count_load", offset, value & fm.MASK32))
+
     def reset(self, cycles=8, access=None, early=False):
         """A reset, and an APB access across its end: its setup phase in the last reset cycle, or
         with early set, its access phase from the cycle reset is asserted."""
@@ -256,11 +261,9 @@ class Segment:
 
 
 # input FIFO service, from the interface specification ("Converter stream")
-FIFO_DEPTH = 4
-DDC_BUSY = 18
-RING_OFFER = 73
-SLOT_FRAME = 4
-WRITE_SLOT = 1
+FIFO_DEPTH = fm.FIFO_DEPTH
+DDC_BUSY = fm.DDC_BUSY
+SLOT_FRAME = fm.SLOT_FRAME
 
 
 def fifo_kept(arrivals, kept_before):
@@ -285,13 +288,14 @@ def fifo_kept(arrivals, kept_before):
             if taken % 4:
                 free_from = cycle + DDC_BUSY
             else:
-                # this beat completes the baseband sample with count taken / 4 - 1; an odd
-                # count waits for the ring's write slot
-                accept = cycle + RING_OFFER
-                if (taken // 4 - 1) % 2:
-                    accept += (WRITE_SLOT - accept) % SLOT_FRAME
+                # this beat completes the baseband sample with count taken / 4 - 1
+                _, accept = fm.sample_cycles(cycle, taken // 4 - 1)
                 free_from = accept + 1
     return kept
+
+
+# beats at least this far apart each find the FIFO empty and the ddc free
+SPACED_BEATS = 100
 
 
 def prescan(scene):
@@ -300,13 +304,30 @@ def prescan(scene):
     segments = [[0, [], [], None]]
     beat = 0
     count_loaded = False
+    spacing = []
+    waited = 0
     for op in scene.ops:
         positions.append(beat)
         kind = op[0]
         current = segments[-1]
         if kind == "beats":
             beat += op[1].size
+            if op[1].size:
+                gaps = [int(g) for g in op[2][-4:]]
+                if op[1].size <= 4:
+                    gaps[0] = max(gaps[0], waited)
+                spacing = (spacing + gaps)[-4:]
+                waited = 0
+        elif kind == "tb" and op[1].startswith("pause "):
+            waited += int(op[1].split()[1])
         elif kind == "write" and op[1] == fm.REGISTERS["SAMPLE_COUNT"]:
+            count_loaded = True
+        elif kind == "count_load":
+            kept = beat - current[0] - len(current[2])
+            if kept == 0 or kept % 4:
+                raise SceneError("a timed count load after a beat that completes no sample")
+            if len(spacing) < 4 or min(spacing) < SPACED_BEATS:
+                raise SceneError("a timed count load after beats closer than the ddc's service")
             count_loaded = True
         elif kind == "overrun":
             if count_loaded:
@@ -362,16 +383,28 @@ def render(scene, outcome=None):
                 chunk_dropped = [d for d in segment.dropped if chunk_first <= d < start + stop]
                 model.run(values[done:stop], dropped=chunk_dropped)
                 done = stop
-            while deferred and deferred[0][0] - segment.first_beat <= start + done:
-                _, offset, value = deferred.pop(0)
-                model.write(offset, value)
+            flush()
         return model
+
+    def flush():
+        model = segment.model
+        while deferred and deferred[0][0] - segment.first_beat <= model.beat:
+            _, offset, value, *checked = deferred.pop(0)
+            if not model.write(offset, value) and checked:
+                raise SceneError(f"the model refuses the write to {fm.NAMES.get(offset)}")
 
     start_segment(0)
     total_cycles = 0
-    for op in scene.ops:
+    for op, position in zip(scene.ops, positions):
         if op[0] == "race":
             deferred.append((op[3][outcome], op[1], op[2]))
+        elif op[0] == "count_load":
+            # the load acts LOAD_DELAY cycles after the access phase; the ddc took the beat in
+            # the cycle after it arrived
+            load = op[1] + fm.LOAD_DELAY
+            stale = fm.keeps_old_count(load, 1)
+            deferred.append((position if stale else position - 1, fm.REGISTERS["SAMPLE_COUNT"],
+                             op[2], True))
     deferred.sort(key=lambda item: item[0])
     for op, position in zip(scene.ops, positions):
         kind = op[0]
@@ -421,6 +454,14 @@ def render(scene, outcome=None):
             lines.append(f"at {name} {offset_cycles} w {offset:03x} {value:08x} f 0")
             deferred.append((position + model_beat, offset, value))
             deferred.sort(key=lambda item: item[0])
+        elif kind == "count_load":
+            _, offset_cycles, value = op
+            if segment.model.enable:
+                raise SceneError("a count load while ENABLE is set")
+            flush()
+            lines.append("mark load")
+            address = fm.REGISTERS["SAMPLE_COUNT"]
+            lines.append(f"at load {offset_cycles} w {address:03x} {value:08x} f 0")
         elif kind == "reset":
             _, cycles, access, early = op
             entries.extend(collect(scene, segment, final=False))
@@ -1656,6 +1697,123 @@ def t_saturated_flat_pair(scene):
     finish(scene)
     expect_syncs(scene, 1)
     scene.expected_header = {"fraction": 0, "step": 1 << 30, "scale": 0}
+
+
+# SAMPLE_COUNT loads timed against a baseband sample. Detection stays off, so nothing holds the
+# ring, and the beats lie far enough apart that each finds the FIFO empty and the ddc free. The
+# ddc then takes a beat in the cycle after it arrives.
+
+LOAD_GAP = 300
+
+
+def spaced_beats(scene, count):
+    scene.samples(np.round(scene.rng.standard_normal(count) * 256.0), LOAD_GAP)
+
+
+def aligned_beat(scene, phase):
+    """One beat at least LOAD_GAP cycles after the last, in a cycle that is phase modulo 4."""
+    scene.tb(f"pause {LOAD_GAP}")
+    scene.tb(f"align {SLOT_FRAME} {phase}")
+    scene.samples(np.round(scene.rng.standard_normal(1) * 256.0), 1)
+
+
+def read_count(scene):
+    # after the last sample has been written and before the next beat
+    scene.tb("pause 150")
+    scene.read("FILL")
+    scene.read("SAMPLE_COUNT")
+
+
+@test
+def t_count_load_complete(scene):
+    # Four beats from reset with ENABLE clear, then a load whose access phase is 72 cycles after
+    # the fourth beat. It acts in the cycle in which that beat's sample (count 0) completes, so
+    # the sample keeps count 0 and is written to the ring without being counted in FILL.
+    spaced_beats(scene, 4)
+    scene.count_load(72, 0x12345670)
+    read_count(scene)
+    spaced_beats(scene, 4)
+    read_count(scene)
+    finish(scene, quiet=100)
+
+
+@test
+def t_count_load_waiting(scene):
+    # Sample 1 has an odd count and its last beat in a cycle that is 0 modulo 4, so it is offered
+    # in a cycle that is 2 modulo 4 and waits 3 cycles for the write slot. The load acts in the
+    # second cycle of that wait.
+    spaced_beats(scene, 7)
+    aligned_beat(scene, 0)
+    scene.count_load(74, 0x89ABCDE1)
+    read_count(scene)
+    spaced_beats(scene, 4)
+    read_count(scene)
+    spaced_beats(scene, 4)
+    read_count(scene)
+    finish(scene, quiet=100)
+
+
+@test
+def t_count_load_sweep(scene):
+    # The load's cycle from 3 before a sample's completion to 3 after its acceptance, for an even
+    # count, written at once, and an odd one, which waits 3 cycles for the write slot. Each point
+    # starts a numbering of that parity well away from any sample, takes one sample in it and
+    # loads a count of the same parity around that sample, so the sample's write slot is the
+    # same whichever count it carries. FILL and SAMPLE_COUNT are read after that sample and after
+    # the next one.
+    taken = 1
+    for parity in (0, 1):
+        complete, accept = fm.sample_cycles(taken, parity)
+        for load in range(complete - 3, accept + 4):
+            scene.write("SAMPLE_COUNT", int(scene.rng.integers(1 << 31)) * 2 + parity)
+            spaced_beats(scene, 3)
+            aligned_beat(scene, 0)
+            scene.count_load(load - fm.LOAD_DELAY, int(scene.rng.integers(1 << 31)) * 2 + parity)
+            read_count(scene)
+            spaced_beats(scene, 4)
+            read_count(scene)
+    finish(scene, quiet=100)
+
+
+# A class with FORMAT_D set and FORMAT_N at its reset value of 0 is not in use.
+
+USED_FORMAT = fs.Format(200, 16, 8)
+
+
+@test
+def t_format_unused_class(scene):
+    # FORMAT_D2 of 150 with FORMAT_N2 left at 0. The chirps of the first burst lie 150 samples
+    # apart, fit no class in use and age out; the second burst pairs in class 0 and is output
+    # whole.
+    setup = make_setup(64, [USED_FORMAT])
+    scene.write("FORMAT_D2", 150)
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, fs.Format(150, 16, 8), tail=400 * fs.DECIMATION)
+    add_burst(scene, setup, USED_FORMAT)
+    finish(scene, most=400_000)
+    expect_syncs(scene, 1)
+    scene.expected_counts = {"UNPAIRED": 2}
+
+
+@test
+def t_format_unused_span(scene):
+    # FORMAT_D3 of 6,144 with FORMAT_N3 left at 0 takes no part in the ageing span, which stays
+    # D0 + tau0 = 202 both from the start of detection and after each completion. The clusters of
+    # a chirp pair 400 samples apart, which fits no class, have left the history 300 samples
+    # after the second chirp. A burst of class 0 follows.
+    setup = make_setup(64, [USED_FORMAT])
+    scene.write("FORMAT_D3", 6144)
+    configure(scene, setup)
+    lead_in(scene, setup)
+    add_burst(scene, setup, fs.Format(400, 16, 8), tail=300 * fs.DECIMATION)
+    scene.tb("pause 2000")
+    scene.read("STATUS")
+    scene.read("UNPAIRED")
+    add_burst(scene, setup, USED_FORMAT)
+    finish(scene, most=400_000)
+    expect_syncs(scene, 1)
+    scene.expected_counts = {"UNPAIRED": 2}
 
 
 def build_scene(name, seed):
