@@ -111,7 +111,7 @@ sees the full history.
      - Cycles
    * - span
      - for each class, :math:`\tau_c`, :math:`D_c - \tau_c`, :math:`D_c +
-       \tau_c`, and the ageing span :math:`S`
+       \tau_c` and whether it is in use, and the ageing span :math:`S`
      - 98
    * - entry
      - REF_RATIO times :math:`M_{max}`, scan of the candidates for the
@@ -172,10 +172,12 @@ Copied registers
 
 In the cycle the sequencer receives a completed cluster (the decision cycle)
 the unit copies the format table, DOPPLER_TOL, REPLICA_K, CARRIER and
-REF_RATIO, and the whole completion uses the copy. The same copy is taken for
-the first sample after ENABLE is set, which gives the ageing span of the
-detection start. CLUSTER_SPAN is read when a cluster opens. A register write
-in the cycles of a completion therefore reaches the next completion only.
+REF_RATIO, and the whole completion uses the copy. The classes in use, the
+ageing span and the :math:`N` of a record therefore all come from one copy of
+the table. The same copy is taken for the first sample after ENABLE is set,
+which gives the ageing span of the detection start. CLUSTER_SPAN is read when
+a cluster opens. A register write in the cycles of a completion therefore
+reaches the next completion only.
 
 History, pairing and ageing
 ---------------------------
@@ -185,11 +187,17 @@ reference time (32 bits), the fraction :math:`f` (17 bits, signed),
 :math:`M_{max}` (36 bits) and :math:`E_w` (42 bits) of the reference arrival,
 127 bits in all. The span step leaves
 :math:`D_c - \tau_c` and :math:`D_c + \tau_c` of the 8 classes in registers
-of 14 bits, with a flag for :math:`D_c \neq 0`.
+of 14 bits, with a flag that marks the class in use. A class is in use when
+both :math:`D_c` and :math:`N_c` of the copy are non-zero. A class not in use
+fits no spacing and has no part in the ageing span, which is the largest
+:math:`D_c + \tau_c` of the classes in use, or 0 when there is none. A class
+whose :math:`D` is written before its :math:`N` (which resets to 0 for
+classes 1 to 7) is therefore ignored until its :math:`N` is written, and a
+record never has an :math:`N` of 0.
 
 The pairing scan takes one entry in two cycles. The first forms :math:`d =
-t_{new} - t_e` modulo :math:`2^{32}`, the second tests all 8 classes at once
-and picks the lowest fitting class. A negative :math:`d` or one of
+t_{new} - t_e` modulo :math:`2^{32}`, the second tests the classes in use at
+once and picks the lowest fitting class. A negative :math:`d` or one of
 :math:`2^{14}` or more fits no class. The first entry with a fitting class
 pairs, and the history count is set to that entry's index, which removes it
 and every later entry without counting. When no entry fits, the new entry is
@@ -361,17 +369,21 @@ The bound checker ``enm_fe_sync_chk`` asserts the metric stream rules
 queue depth limit, that every pairing gives exactly one of ``ev_sync`` and
 ``ev_busy``, that the queue depth follows its pushes, pops and cuts, that cuts
 happen only while ENABLE is clear and empty the queue, the sequence number
-step, that at most one record is pushed for each sample, that a push is a BUSY
-drop exactly when two records wait and none leaves, that the queue hands out
-its records in order, that the calculator answers each start once and within
-97, 301 and 165 cycles for the span, entry and record, that the sequencer is
-idle again within 594 cycles of a sample and ``metric.ready`` high within 595,
-the history count limit and time order, that every pairing and ageing
-difference is non-negative, and that the CORDIC and the divider finish
-exactly 17 and 61 cycles after their starts.
-The checker ``enm_fe_sync_hist_chk``, bound in the top-level tests, asserts
-that the pairing and ageing compares of the history give the answer of the
-true, unwrapped time difference.
+step, that at most one record is pushed for each sample and none with an
+:math:`N` of 0, that a push is a BUSY drop exactly when two records wait and
+none leaves, that the queue hands out its records in order, that the
+calculator answers each start once and within 97, 301 and 165 cycles for the
+span, entry and record, that the sequencer is idle again within 594 cycles of
+a sample and ``metric.ready`` high within 595, the history count limit and
+time order, that every pairing and ageing difference is non-negative, and that
+the CORDIC and the divider finish exactly 17 and 61 cycles after their starts.
+It also asserts the class rule on the copied table: the span step marks a
+class in use exactly when its :math:`D` and :math:`N` are both non-zero
+(``a_used_rule``), the ageing span is the largest :math:`D_c + \tau_c` of
+those classes (``a_span_rule``), and no class out of use fits in the pairing
+scan (``a_fit_used``). The checker ``enm_fe_sync_hist_chk``, bound in the
+top-level tests, asserts that the pairing and ageing compares of the history
+give the answer of the true, unwrapped time difference.
 
 The testbench ``tb_sync`` drives metric streams and compares every record,
 every event pulse and the history count after every sample with the bit-exact
@@ -381,16 +393,17 @@ inside the tolerance, ten arrivals 30 samples apart, a rising metric at the
 end of a window, a full history, ageing with a shrinking span, two fitting
 entries, a full history whose oldest entry pairs, BUSY drops, ENABLE cleared
 with records queued and at six offsets inside a completion that pairs, a
-completing sample that opens the next cluster of a stronger echo, the count
-wrap, and equal metrics on a plateau, where one refinement has a denominator
-:math:`q` that is not positive and one reaches the clamp of :math:`v`. The plateau test also pairs the corners of the
+completing sample that opens the next cluster of a stronger echo, a class with
+:math:`D` set and :math:`N` at 0 whose spacing the arrivals keep until its
+:math:`N` is written, a class of that kind whose :math:`D` would otherwise set
+the ageing span, the count wrap, and equal metrics on a plateau, where one
+refinement has a denominator :math:`q` that is not positive and one reaches
+the clamp of :math:`v`. The plateau test also pairs the corners of the
 refinement: a vertex clamped to a quarter sample, :math:`q` below zero off the
 centre, a correlation of :math:`2^{17}` shifted right before the
-interpolation, equal half-sample
-magnitudes above the centre, a flat peak (the arrival and both neighbours
-equal after the shift, which reads a fraction of 0), and the largest
-normalizing shift (15). Twelve random tests mix
-pairs, lone
-clusters, register changes, stalls of the resampler, ENABLE clears and resets
-in the middle of a completion. The tests are listed in
+interpolation, equal half-sample magnitudes above the centre, a flat peak (the
+arrival and both neighbours equal after the shift, which reads a fraction of
+0), and the largest normalizing shift (15). Twelve random tests mix pairs,
+lone clusters, register changes, stalls of the resampler, ENABLE clears and
+resets in the middle of a completion. The tests are listed in
 ``dv/fe/unit/sync/sync.list``.

@@ -44,6 +44,13 @@ module enm_fe_sync_chk
     input logic calc_done,
     input logic [LengthW-1:0] push_length,
 
+    // copied format table and the span step's results
+    input format_t [NumClasses-1:0] formats,
+    input logic [TolW-1:0] doppler_tol,
+    input logic [NumClasses-1:0] class_used,
+    input logic [NumClasses-1:0] class_fits,
+    input logic [BoundW-1:0] age_span,
+
     // shared units
     input logic cordic_start,
     input logic cordic_done,
@@ -284,6 +291,40 @@ module enm_fe_sync_chk
       calc_start && calc_op != CalcSpan && calc_op != CalcEntry |=> ##[0:CalcRecordMax-1]
       calc_done);
 
+  // A class is in use when its copied D and N are both non-zero. The span step marks exactly
+  // those, and the ageing span is the largest D + tau among them.
+  function automatic logic [BoundW-1:0] class_reach(input logic [SpacingW-1:0] spacing,
+                                                    input logic [TolW-1:0] tol);
+    logic [SpacingW+TolW-1:0] product;
+    product = (SpacingW + TolW)'(spacing) * (SpacingW + TolW)'(tol);
+    return BoundW'(spacing) + BoundW'(product >> 20) + BoundW'(2);
+  endfunction
+
+  logic [NumClasses-1:0] in_use;
+  logic [BoundW-1:0] span_want;
+
+  always_comb begin
+    span_want = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      in_use[c] = (formats[c].spacing != '0) && (formats[c].length != '0);
+      if (in_use[c] && (class_reach(formats[c].spacing, doppler_tol) > span_want)) begin
+        span_want = class_reach(formats[c].spacing, doppler_tol);
+      end
+    end
+  end
+
+  a_used_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      calc_done && calc_op == CalcSpan |-> class_used == in_use);
+
+  a_span_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      calc_done && calc_op == CalcSpan |-> age_span == span_want);
+
+  // a class out of use never fits, so it never pairs
+  a_fit_used :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_check |-> (class_fits & ~in_use) == '0);
+
   // the sequencer is idle again, and takes the next sample, within its bound of a sample
   localparam int unsigned SeqIdleBound = 594;
   localparam int unsigned ReadyBound = 595;
@@ -351,6 +392,11 @@ bind enm_fe_sync enm_fe_sync_chk u_sync_chk (
     .calc_op(calc_op),
     .calc_done(calc_done),
     .push_length(record.length),
+    .formats(copy_formats),
+    .doppler_tol(copy_tol),
+    .class_used(class_used),
+    .class_fits(u_hist.fits),
+    .age_span(age_span),
     .cordic_start(u_calc.cordic_start),
     .cordic_done(u_calc.cordic_done),
     .div_start(u_calc.div_start),

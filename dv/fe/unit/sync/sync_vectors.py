@@ -497,6 +497,54 @@ def case_reopen(folder):
     return s.write(folder)
 
 
+def case_unused_length(folder):
+    # class 2 has D set and N at its reset value, so arrivals at its spacing never pair until N
+    # is written
+    s = Stream("sync_unused_length", count=4000, seed=27)
+    s.config(span=16)
+    s.format(0, 200, 10, 8)
+    s.format(2, 150, 0, 0)
+    s.enable()
+    peaks = [40.3, 190.6, 240.2]
+    s.samples(burst(300, [(p, 50000, 0.4 * i) for i, p in enumerate(peaks)], rng=s.rng))
+    s.quiet(100)
+    s.samples(burst(250, [(30.4, 50000, 0.9), (180.7, 50000, 1.5)], rng=s.rng))
+    s.quiet(300)
+
+    s.format(2, 150, 0, 16)
+    s.samples(burst(250, [(30.5, 50000, 2.1), (180.2, 50000, 0.3)], rng=s.rng))
+    s.quiet(40)
+
+    records = [(r.format_class, r.length) for _, _, r in s.pairings]
+    assert records == [(0, 8), (2, 16)], records
+    assert s.pairings[0][:2] == (2, 0), s.pairings
+    assert s.totals["unpaired"] == 2, s.totals
+    return s.write(folder)
+
+
+def case_unused_span(folder):
+    # class 3 would stretch the ageing span to 2010 samples, but with N at 0 it is out of use
+    # and the span stays that of class 0; class 4 has N but no D
+    s = Stream("sync_unused_span", count=60000, seed=28)
+    s.config(span=16)
+    s.format(0, 200, 10, 8)
+    s.format(3, 2000, 0, 0)
+    s.format(4, 0, 5, 100)
+    s.enable()
+    pair = [(30.3, 50000, 0.2), (2030.6, 50000, 1.0)]
+    s.samples(burst(2100, pair, rng=s.rng))
+    s.quiet(300)
+    assert s.totals["unpaired"] == 2 and not s.pairings, (s.totals, s.pairings)
+
+    s.format(3, 2000, 0, 50)
+    s.samples(burst(2100, pair, rng=s.rng))
+    s.quiet(40)
+
+    records = [(r.format_class, r.length) for _, _, r in s.pairings]
+    assert records == [(3, 50)] and s.totals["unpaired"] == 2, (records, s.totals)
+    return s.write(folder)
+
+
 def case_count_wrap(folder):
     s = Stream("sync_count_wrap", count=(1 << 32) - 380, seed=20)
     s.config(span=24, k=0xFC00)
@@ -646,6 +694,8 @@ CASES = [
     case_reopen,
     case_count_wrap,
     case_plateau,
+    case_unused_length,
+    case_unused_span,
 ]
 
 RANDOM_SEEDS = list(range(1, 13))
