@@ -26,7 +26,7 @@ later draw only adds rows.
 The runner finds a row's line by its text, taking the match nearest to the
 recorded line number. The old text of F05 occurs four times in
 ``enm_fe_resamp_farrow.sv``. The row stands for the clear of ``w_valid``, which
-is the match nearest to line 160 at this revision.
+is the match at line 172.
 
 Running the rows
 ----------------
@@ -386,8 +386,11 @@ from the RAM. A count load is accepted only while ENABLE is clear, and the
 correlator and the resampler issue no ring read while ENABLE is clear. After
 the load FILL is 0, so the ring rule keeps both readers off every word written
 before it, and the next accepted sample sets ``hold_valid_q`` in both designs
-alike. No read can therefore reach the held word in the window where the two
-differ. A proof would need the ring, both readers and the control unit.
+alike. A stale sample (one that keeps a count of the old numbering) is accepted
+like any other and also ends that window, while FILL stays at 0 until a sample
+of the new numbering is accepted. No read can therefore reach the held word in
+the window where the two differ. A proof would need the ring, both readers and
+the control unit.
 
 F09 (waived) resets ``op_valid_q`` of the sync unit's chunk multiplier to 1.
 After reset one empty pass runs down the multiplier's pipeline and ends with a
@@ -447,3 +450,12 @@ release 1.0.1 (``prove.py F13`` on two jobs, about 7 minutes on the loaded
 machine) and both proved. The proofs of F05 and F22 were not run again,
 because the modules they read (the Farrow unit and the control unit) are
 unchanged.
+
+On the RTL of this revision ``make mutants-fe-ci`` passed on three jobs in
+about a minute: 25 rows killed, each by a failed check or assertion in the log
+of its test, and F05, F07, F09, F13 and F22 listed as not run. F07 was also run
+against ``count_load_complete``, ``count_load_waiting`` and
+``count_load_sweep``, which load the count while a sample completes or waits,
+and survived all three. The three proofs read the Farrow unit (F05), the
+resampler and the output unit with their interfaces (F13) and the control unit
+(F22), none of which changed since they were run.
