@@ -8,11 +8,11 @@ block). Each of the seven unit modules of the synthesized netlist
 ``enm_fe_resamp``, ``enm_fe_out`` and ``enm_fe_control``) is taken as a design
 of its own and placed, clock-tree synthesized and routed by the stock
 OpenROAD-flow-scripts flow at its full size. No unit is reduced in width or
-depth for layout. The front end has 88,000 cells, past the 40,000 up to which
-a block is laid out whole, so it is split by unit as the HARQ block is. Timing is
-signed off at the slow corner (1.08 V, 125 °C) and the fast corner (1.32 V,
--40 °C, macros at -55 °C) with parasitics extracted from the routed wires, at
-the clock of 10.417 ns (96 MHz).
+depth for layout. The front end has about 89,000 cells, past the 40,000 up to
+which a block is laid out whole, so it is split by unit as the HARQ block is.
+Timing is signed off at the slow corner (1.08 V, 125 °C) and the fast corner
+(1.32 V, -40 °C, macros at -55 °C) with parasitics extracted from the routed
+wires, at the clock of 10.417 ns (96 MHz).
 
 ``make pnr-fe`` runs the steps of ``make pnr`` on the front end: synthesis
 (``make synth-fe`` with its timing check only reported), the seven layouts two
@@ -84,8 +84,8 @@ Units and sizes
        about 50%
 
 Hold is repaired after the clock tree and again after global routing with a
-margin of 0.2 ns. The repair after the clock tree adds between 174
-(``enm_fe_control``) and 5,403 (``enm_fe_sync``) hold buffers per unit, most of
+margin of 0.2 ns. The repair after the clock tree adds between 153
+(``enm_fe_control``) and 5,239 (``enm_fe_sync``) hold buffers per unit, most of
 them at registers that take a unit input, whose minimum delay of 0.521 ns is
 counted from the clock at the port.
 
@@ -102,32 +102,26 @@ The wires between the units are taken as ideal.
 Results
 -------
 
-The tables below were printed by ``make layout-report-fe`` at the end of one
-run of the steps of ``make pnr-fe`` on the RTL of release 1.0.1 (synthesis of
-88,787 cells from the copy of ``rtl/``, the seven layouts one after another
-with three threads each, then the block timing). The three units whose RTL
-changed in this release (``enm_fe_ddc``, ``enm_fe_sync`` and ``enm_fe_out``,
-through the CORDIC and the interpolator table) were laid out first, and the
-other four were laid out again from the same netlist, so that the block timing
-reads one run. Every unit is routed with no router violation and no unrouted
-net, holds the macros it must hold, and meets setup and hold at both corners
-at 10.417 ns. The cell count includes the buffers, hold buffers and
-clock-tree cells of layout, and leaves out fill and tap cells. The area is
-that of the cells and macros, and the utilization is that area over the core
-area. Each layout took 89 to 165 seconds.
+The tables below were printed by ``make layout-report-fe`` within one run of
+``make pnr-fe`` on the RTL of commit 4c75005: synthesis of 88,862 cells from
+the copy of ``rtl/``, the seven layouts from that one netlist, two at a time
+with three threads each, then the block timing. Every unit is routed with no
+router violation and no unrouted net, holds the macros it must hold, and meets
+setup and hold at both corners at 10.417 ns. The cell count includes the
+buffers, hold buffers and clock-tree cells of layout, and leaves out fill and
+tap cells. The area is that of the cells and macros, and the utilization is
+that area over the core area. Each layout took 51 to 113 seconds, and the
+whole run of ``make pnr-fe`` took 532 seconds.
 
 The worst setup slack of a unit is often on a path from a port, timed with the
-port budget. In ``enm_fe_control`` (+0.943 ns, ``paddr`` to ``pslverr``) and
-``enm_fe_resamp`` (+1.034 ns, ``stat.newest`` to ``rd.req``) it is a path
-from an input port to an output port, which takes both port budgets. The
-second table gives the worst path between registers or macros. The CORDIC
-iterations no longer appear there: the worst register path of
-``enm_fe_out`` is now the CORDIC's angle sign (+4.150 ns), and that of
-``enm_fe_sync`` a divider step (+3.922 ns), where release 1.0 had a CORDIC
-iteration at +3.678 and +3.653 ns. In the block, the worst setup slack at the
-slow corner is the APB decode from ``paddr`` to ``pslverr`` (+0.820 ns), and
+port budget. In every unit but ``enm_fe_ddc`` it is a path from an input port
+to an output port, which takes both port budgets. The closest are
+``enm_fe_resamp`` (+0.793 ns, ``stat.newest`` to ``rd.req``) and
+``enm_fe_control`` (+0.976 ns, ``paddr`` to ``pslverr``). The second table
+gives the worst path between registers or macros. In the block, the worst
+setup slack at the slow corner ends at the output ``pslverr`` (+0.818 ns), and
 the worst hold slack is a write data bit of the ring into its macro
-(+0.157 ns, fast).
+(+0.168 ns, fast), the same path as in the ring's own layout.
 
 .. list-table:: Layout results (slacks in ns)
    :header-rows: 1
@@ -145,87 +139,87 @@ the worst hold slack is a write data bit of the ring into its macro
      - DRC
      - Unrouted
    * - ``enm_fe_ddc``
-     - 16,159
+     - 16,494
      - 0
      - 725 x 725
-     - 235,997
-     - 49.7%
-     - +4.062
-     - +5.879
-     - +0.265
-     - +0.192
+     - 237,735
+     - 50.1%
+     - +4.411
+     - +6.108
+     - +0.318
+     - +0.190
      - 0
      - 0
    * - ``enm_fe_ring``
-     - 2,667
+     - 2,307
      - 4
      - 1900 x 1100
-     - 1,100,412
-     - 56.1%
-     - +2.569
-     - +3.385
-     - +0.200
-     - +0.158
+     - 1,096,955
+     - 55.9%
+     - +2.663
+     - +3.410
+     - +0.243
+     - +0.168
      - 0
      - 0
    * - ``enm_fe_corr``
-     - 14,981
+     - 15,256
      - 1
      - 900 x 850
-     - 289,830
-     - 41.9%
-     - +2.714
-     - +3.452
+     - 290,538
+     - 42.0%
+     - +2.380
+     - +3.320
      - +0.235
-     - +0.191
+     - +0.186
      - 0
      - 0
    * - ``enm_fe_sync``
-     - 46,640
+     - 46,606
      - 0
-     - 1204 x 1204
-     - 689,439
-     - 50.7%
-     - +3.342
-     - +3.690
-     - +0.244
-     - +0.181
+     - 1207 x 1207
+     - 689,554
+     - 50.4%
+     - +3.292
+     - +3.678
+     - +0.252
+     - +0.187
      - 0
      - 0
    * - ``enm_fe_resamp``
-     - 20,170
+     - 20,238
      - 0
-     - 771 x 771
-     - 267,952
-     - 49.7%
-     - +1.034
-     - +2.736
-     - +0.266
-     - +0.189
+     - 770 x 770
+     - 268,272
+     - 49.8%
+     - +0.793
+     - +2.641
+     - +0.271
+     - +0.190
      - 0
      - 0
    * - ``enm_fe_out``
-     - 4,779
+     - 4,818
      - 0
-     - 389 x 389
-     - 63,981
-     - 51.4%
-     - +3.162
-     - +3.634
-     - +0.386
+     - 390 x 390
+     - 64,106
+     - 51.5%
+     - +2.982
+     - +3.559
+     - +0.405
      - +0.195
      - 0
      - 0
    * - ``enm_fe_control``
-     - 5,039
+     - 4,963
      - 0
-     - 405 x 405
-     - 68,967
-     - 50.9%
-     - +0.943
-     - +2.707
-     - +0.325
-     - +0.189
+     - 403 x 403
+     - 68,704
+     - 51.6%
+     - +0.976
+     - +2.726
+     - +0.402
+     - +0.193
      - 0
      - 0
 
@@ -239,74 +233,74 @@ the worst hold slack is a write data bit of the ring into its macro
      - End
    * - ``enm_fe_ddc``
      - setup, slow
-     - +4.191
-     - ``u_filter.part_q[18]$_DFF_P_/Q``
-     - ``u_filter.product_q[31]$_DFF_P_/D``
+     - +4.411
+     - ``u_filter.part_i[35]$_DFF_P_/Q``
+     - ``u_filter.product_i[31]$_DFF_P_/D``
    * - ``enm_fe_ddc``
      - hold, fast
-     - +0.192
-     - ``u_filter.acc_i_high[17]$_SDFF_PP0_/Q``
-     - ``u_filter.acc_i_high[17]$_SDFF_PP0_/D``
+     - +0.190
+     - ``u_filter.line_q[0][1]$_SDFFE_PP0P_/Q``
+     - ``u_filter.line_q[0][1]$_SDFFE_PP0P_/D``
    * - ``enm_fe_ring``
      - setup, slow
-     - +2.696
-     - ``u_ram.g_macro.g_rows[2].g_cols[0].u_tile.g_1024x64.u_macro/A_DOUT[35]``
-     - ``u_ram.g_macro.tile_q[163]$_DFF_P_/D``
+     - +3.045
+     - ``u_ram.g_macro.g_rows[3].g_cols[0].u_tile.g_1024x64.u_macro/A_DOUT[11]``
+     - ``u_ram.g_macro.tile_q[203]$_DFF_P_/D``
    * - ``enm_fe_ring``
      - hold, fast
-     - +0.158
+     - +0.168
      - ``hold_q[31]$_DFFE_PP_/Q``
      - ``u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x64.u_macro/A_DIN[31]``
    * - ``enm_fe_corr``
      - setup, slow
-     - +3.364
-     - ``u_replica.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x16.u_macro/A_DOUT[3]``
-     - ``u_replica.g_macro.tile_q[3]$_DFF_P_/D``
+     - +3.354
+     - ``u_mac.r_i_q[2]$_DFFE_PP_/Q``
+     - ``u_mac.part_iq_hi_q[14]$_DFFE_PP_/D``
    * - ``enm_fe_corr``
      - hold, fast
-     - +0.191
-     - ``u_metric.mul_b_q[4]$_DFFE_PP_/Q``
-     - ``u_metric.mul_b_q[4]$_DFFE_PP_/D``
+     - +0.186
+     - ``u_mac.part_iq_lo_q[2]$_DFFE_PP_/Q``
+     - ``u_mac.prod_iq_q[2]$_DFFE_PP_/D``
    * - ``enm_fe_sync``
      - setup, slow
-     - +3.922
-     - ``u_calc.u_divider.denom_q[16]$_DFFE_PP_/Q``
-     - ``u_calc.u_divider.rem_q[1]$_DFFE_PP_/D``
+     - +3.750
+     - ``u_calc.u_mul.placed_valid_q$_SDFF_PP0_/Q``
+     - ``u_calc.u_mul.carry_q[0]$_SDFF_PP0_/D``
    * - ``enm_fe_sync``
      - hold, fast
-     - +0.181
-     - ``u_track.cur_energy[36]$_DFFE_PP_/Q``
-     - ``u_track.prev_energy[36]$_SDFFE_PP0P_/D``
+     - +0.187
+     - ``u_calc.u_refine.fraction[9]$_DFFE_PP_/Q``
+     - ``u_calc.u_refine.fraction[9]$_DFFE_PP_/D``
    * - ``enm_fe_resamp``
      - setup, slow
-     - +3.015
+     - +2.484
      - ``u_farrow.horner_mu[2]$_DFFE_PP_/Q``
-     - ``u_farrow.g_horner[1].high_ll_q[15]$_DFFE_PP_/D``
+     - ``u_farrow.g_horner[1].high_ll_q[14]$_DFFE_PP_/D``
    * - ``enm_fe_resamp``
      - hold, fast
-     - +0.189
-     - ``u_farrow.g_horner[0].carry_q[0]$_SDFFE_PP0P_/Q``
-     - ``u_farrow.g_horner[0].y_low_q[0]$_DFF_P_/D``
+     - +0.190
+     - ``u_fetch.buffer[2][9]$_DFF_P_/Q``
+     - ``window[297]$_DFFE_PP_/D``
    * - ``enm_fe_out``
      - setup, slow
-     - +4.150
+     - +3.596
      - ``u_rotator.g_dir_rotate.z_negative_q$_DFFE_PP_/Q``
      - ``u_rotator.g_dir_rotate.z_negative_q$_DFFE_PP_/D``
    * - ``enm_fe_out``
      - hold, fast
      - +0.195
-     - ``header[1][18]$_DFFE_PP_/Q``
-     - ``header[1][18]$_DFFE_PP_/D``
+     - ``header[0][0]$_DFFE_PP_/Q``
+     - ``bb_data[0]$_DFFE_PP_/D``
    * - ``enm_fe_control``
      - setup, slow
-     - +4.588
-     - ``rep_count_q[2]$_SDFFE_PP0P_/Q``
-     - ``formats_q[202]$_SDFFE_PP0P_/D``
+     - +4.326
+     - ``rep_count_q[1]$_SDFFE_PP0P_/Q``
+     - ``formats_q[152]$_SDFFE_PP0P_/D``
    * - ``enm_fe_control``
      - hold, fast
-     - +0.189
-     - ``formats_q[230]$_SDFFE_PP0P_/Q``
-     - ``formats_q[230]$_SDFFE_PP0P_/D``
+     - +0.193
+     - ``formats_q[205]$_SDFFE_PP0P_/Q``
+     - ``formats_q[205]$_SDFFE_PP0P_/D``
 
 .. list-table:: Whole block from the routed units
    :header-rows: 1
@@ -317,23 +311,23 @@ the worst hold slack is a write data bit of the ring into its macro
      - Start
      - End
    * - setup, slow
-     - +0.820
-     - +2.696
-     - ``u_ring/u_ram.g_macro.g_rows[2].g_cols[0].u_tile.g_1024x64.u_macro/A_DOUT[35]``
-     - ``u_ring/u_ram.g_macro.tile_q[163]$_DFF_P_/D``
+     - +0.818
+     - +2.484
+     - ``u_resamp/u_farrow.horner_mu[2]$_DFFE_PP_/Q``
+     - ``u_resamp/u_farrow.g_horner[1].high_ll_q[14]$_DFFE_PP_/D``
    * - setup, fast
-     - +2.667
-     - +7.188
-     - ``u_ring/newest_q[1]$_SDFFE_PP1P_/Q``
-     - ``u_resamp/state[0]$_SDFFE_PP0P_/D``
+     - +2.665
+     - +6.995
+     - ``u_resamp/u_farrow.horner_mu[2]$_DFFE_PP_/Q``
+     - ``u_resamp/u_farrow.g_horner[1].high_ll_q[14]$_DFFE_PP_/D``
    * - hold, slow
-     - +0.331
-     - +0.403
-     - ``u_ring/hold_q[31]$_DFFE_PP_/Q``
-     - ``u_ring/u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x64.u_macro/A_DIN[31]``
+     - +0.408
+     - +0.418
+     - ``u_ring/hold_q[18]$_DFFE_PP_/Q``
+     - ``u_ring/u_ram.g_macro.g_rows[0].g_cols[0].u_tile.g_1024x64.u_macro/A_DIN[18]``
    * - hold, fast
-     - +0.157
-     - +0.157
+     - +0.168
+     - +0.168
      - ``u_ring/hold_q[31]$_DFFE_PP_/Q``
      - ``u_ring/u_ram.g_macro.g_rows[1].g_cols[0].u_tile.g_1024x64.u_macro/A_DIN[31]``
 
@@ -351,17 +345,18 @@ The limits of the HARQ block's layout hold here as well:
 - Parasitics are extracted once with the flow's extraction rules, and the same
   wires are timed at both corners.
 - The routed netlists leave out the antenna diodes that the router inserted
-  (in this run in ``enm_fe_ring``, ``enm_fe_resamp`` and ``enm_fe_sync``, on
-  unit inputs), while the extracted parasitics name them. The block timing
-  warns and leaves out the load of those diodes. It also warns that 979 loads
-  of 934 nets of ``enm_fe_sync`` are not joined to their drivers by resistors
-  in its parasitics, which was not looked into further.
+  (in this run twelve, in ``enm_fe_corr``, ``enm_fe_out``, ``enm_fe_ring`` and
+  ``enm_fe_sync``, ten of them on unit inputs and two on internal nets of the
+  ring), while the extracted parasitics name them. The block timing warns and
+  leaves out the load of those diodes, and warns that 12 nets have no
+  parasitics. It also warns that 979 loads of 934 nets of ``enm_fe_sync`` are
+  not joined to their drivers by resistors in its parasitics, which was not
+  looked into further.
 - The static IR-drop estimate of the flow is printed in the final report log of
   every unit and is not checked against a limit.
 - The tie net of the register reset pins, and the other constants that
   synthesis shares across unit boundaries, enter each unit through ports
   (``_port0_`` and on) and are timed with the port budgets, with 3.125 ns of
-  input delay on a net that is a constant. In release 1.0 the worst setup
-  slack of ``enm_fe_resamp`` and of ``enm_fe_control`` was such a recovery
-  check. In this run both are port-to-port paths, and the recovery checks of
-  the tie net keep more slack.
+  input delay on a net that is a constant. In this run the worst recovery
+  check of every unit keeps more slack than the unit's worst path, at least
+  +3.42 ns (``enm_fe_ring``).

@@ -87,11 +87,11 @@ only when the simulation fails and its log holds both messages.
 Results
 -------
 
-The figures below come from one run of the steps of ``make pnr-fe`` on the RTL
-of release 1.0.1, the run whose layouts the Doppler front end layout document
-gives: the copy of ``rtl/``, synthesis, the seven layouts one after another,
-the block timing, then ``make pnr-equiv-fe`` and ``make gls-fe``. The
-synthesized netlist has 88,787 cells.
+The figures below come from one run of ``make pnr-fe`` on the RTL of commit
+4c75005, the run whose layouts the Doppler front end layout document gives:
+the copy of ``rtl/``, synthesis, the seven layouts, the block timing, then the
+steps of ``make pnr-equiv-fe`` and ``make gls-fe``. The synthesized netlist
+has 88,862 cells.
 
 .. list-table:: ``make pnr-equiv-fe``
    :header-rows: 1
@@ -103,10 +103,10 @@ synthesized netlist has 88,787 cells.
    * - synthesized
      - equivalent, 5 macros compared at their pins
      - 1,310
-     - 50 s
+     - 38 s
    * - routed ``enm_fe_ddc``
      - equivalent
-     - 7,175
+     - 7,179
      - 1 s
    * - routed ``enm_fe_ring``
      - equivalent
@@ -119,29 +119,23 @@ synthesized netlist has 88,787 cells.
    * - routed ``enm_fe_sync``
      - equivalent
      - 21,485
-     - 4 s
+     - 2 s
    * - routed ``enm_fe_resamp``
      - equivalent
      - 6,886
-     - 1 s
+     - 2 s
    * - routed ``enm_fe_out``
      - equivalent
      - 1,714
-     - 1 s
+     - 0 s
    * - routed ``enm_fe_control``
      - equivalent
      - 2,549
-     - 1 s
+     - 0 s
 
 Both links hold for every unit with an x of the RTL taken as a free value, so
 each of the seven routed netlists is proved equal to the RTL it was built
 from. Every proof ended with exit 0.
-
-An earlier run, made before the reference was read from a copy, shows that a
-changed RTL does not pass: a file of the sync unit changed after synthesis had
-read it and before the reference was written, and the synthesized link ended
-without an answer (exit 2, 71 s) with 640 registers of the netlist that had no
-partner in the RTL.
 
 .. list-table:: ``make gls-fe``
    :header-rows: 1
@@ -155,16 +149,16 @@ partner in the RTL.
      - passed, 648 beats equal to the model
      - 1,796,942 of 1,796,942
      - 648 of 648
-     - 385 s
+     - 183 s
    * - x probe (burst_a0 on the copy with ``irq`` held)
      - failed as required, on both checks, stopped after 100 errors
      - 0 of 45
      - none
-     - 3 s
+     - 2 s
 
 The synthesized netlist leaves reset from x with every control output known in
 the first cycle after reset and in every cycle after it, and delivers the burst
-bit-exact. The run times were measured on a loaded machine.
+bit-exact. The run times were measured while other jobs shared the machine.
 
 Not done
 --------

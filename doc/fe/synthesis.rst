@@ -22,9 +22,11 @@ netlist timing report is negative. At this revision both are met.
 Results
 -------
 
-The figures below were measured by ``make synth-fe`` at the default effort on
-the RTL of release 1.0.1 (the first of the runs in section "CORDIC
-iteration").
+The figures below were measured at the default effort on the RTL of commit
+4c75005 by the synthesis step of ``make pnr-fe``, which runs the settings of
+``make synth-fe`` on the copy of ``rtl/`` and gave the netlist of the Doppler
+front end layout document. ``make synth-fe`` on the same RTL wrote the same
+netlist, byte for byte.
 
 .. list-table:: Front end at the slow corner
    :header-rows: 1
@@ -32,19 +34,19 @@ iteration").
    * - Figure
      - Value
    * - cells (macros included)
-     - 88,787
+     - 88,862
    * - registers
-     - 15,100
+     - 15,101
    * - area
      - 2.55 mm² (macros 1.14 mm²)
    * - worst setup slack, layout estimate
-     - +0.73 ns
+     - +0.55 ns
    * - worst setup slack, netlist timing report
-     - +0.47 ns
+     - +0.29 ns
    * - total negative slack, netlist timing report
      - 0
    * - timed endpoints
-     - 15,509
+     - 15,510
    * - endpoints with negative slack
      - 0
 
@@ -58,42 +60,42 @@ iteration").
      - Worst slack (ns)
    * - ddc
      - ``enm_fe_ddc``
-     - 13,126
-     - 214,223
-     - +1.27
+     - 13,119
+     - 213,986
+     - +1.15
    * - ring
      - ``enm_fe_ring``
-     - 1,279
-     - 1,086,878
-     - +2.05
+     - 1,261
+     - 1,086,794
+     - +1.68
    * - corr
      - ``enm_fe_corr``
-     - 13,018
-     - 273,531
-     - +0.47
+     - 13,059
+     - 273,609
+     - +0.61
    * - sync
      - ``enm_fe_sync``
-     - 36,943
-     - 614,937
-     - +0.79
+     - 37,093
+     - 617,423
+     - +0.85
    * - resamp
      - ``enm_fe_resamp``
-     - 16,771
-     - 243,497
-     - +0.51
+     - 16,758
+     - 243,029
+     - +0.29
    * - out
      - ``enm_fe_out``
-     - 3,750
-     - 56,430
-     - +1.10
+     - 3,746
+     - 56,551
+     - +0.98
    * - control
      - ``enm_fe_control``
-     - 3,865
-     - 61,581
-     - +0.92
+     - 3,802
+     - 60,844
+     - +0.46
 
 The worst slack of a unit is that of the paths that end in it. Output ports
-have at least +0.75 ns in the netlist report.
+have at least +0.57 ns in the netlist report.
 
 .. list-table:: SRAM macros
    :header-rows: 1
@@ -121,31 +123,32 @@ have at least +0.75 ns in the netlist report.
      - Start
      - End
      - Logic between
-   * - +0.47
-     - ``u_corr/u_metric.mul_b_q[1]``
-     - ``u_corr/u_metric.quarter_ll_q[17]``
-     - 9 x 9 quarter product of the metric
-   * - +0.51
-     - ``u_sync/u_queue.slots[0][180]``
-     - ``u_resamp/win_next[30]``
-     - record start less 4 into the window count
-   * - +0.79
-     - ``u_sync/u_calc.u_mul.placed_valid_q``
-     - ``u_sync/u_calc.u_mul.g_segment[2].part_q[19]``
-     - partial product placed into a 20-bit segment
-   * - +0.92
-     - ``paddr[2]``
-     - ``u_control/formats_q[326]``
+   * - +0.29
+     - ``u_ring/newest_q[1]``
+     - ``u_resamp/state[0]``
+     - ring rule of the window's next sample against the ring's newest count,
+       then the drop decision
+   * - +0.46
+     - ``paddr[3]``
+     - ``u_control/formats_q[287]``
      - APB decode
-   * - +1.10
+   * - +0.61
+     - ``u_corr/u_mac.prod_iq_q[1]``
+     - ``u_corr/u_mac.term_q_q[23]``
+     - difference of the two cross products of the correlation
+   * - +0.85
+     - ``u_sync/u_calc.u_mul.placed_valid_q``
+     - ``u_sync/u_calc.u_mul.g_segment[0].part_q[19]``
+     - partial product placed into a 20-bit segment
+   * - +0.98
      - ``u_out/u_rotator.z_negative_q``
      - ``u_out/u_rotator.z_negative_q``
      - CORDIC angle half sum and its sign
-   * - +1.27
+   * - +1.15
      - ``u_ddc/u_filter.product_valid``
      - ``u_ddc/u_filter.acc_i_low[18]``
      - filter accumulator low half
-   * - +2.05
+   * - +1.68
      - ``u_resamp/u_fetch.next_count[1]``
      - ring macro ``A_WEN``
      - slot arbitration
@@ -162,7 +165,8 @@ below zero in the netlist report, against −0.58 ns and 21 endpoints at the
 default effort, and failed on other paths (the tap and metric products rather
 than the wide sums). The higher effort therefore buys layout estimate, not
 netlist report, and the default effort stays. On release 1.0.1 the high
-effort misses by 0.18 ns on two endpoints (section "CORDIC iteration").
+effort misses by 0.18 ns on two endpoints, and on commit 4c75005 by 0.22 ns on
+two others (section "CORDIC iteration").
 
 Changes for timing
 ------------------
@@ -395,10 +399,12 @@ join them into one ripple again, and the direction still chooses between the
 finished sums last. The CORDIC's own testbench and every top-level test pass
 bit for bit, and the CORDIC still takes 17 cycles.
 
-``make synth-fe`` was run three times at the default effort and 3 jobs, once
-with one job and once at ``SYN_EFFORT=high`` on the same RTL. The slack of an
-iteration is the worst over the endpoints ``x_q`` and ``y_q`` of each CORDIC,
-from its own registers.
+On release 1.0.1, ``make synth-fe`` was run three times at the default effort
+and 3 jobs, once with one job and once at ``SYN_EFFORT=high`` on the same RTL.
+On commit 4c75005 it was run at the default effort within ``make pnr-fe`` and
+on its own, which gave the same netlist, and once at ``SYN_EFFORT=high``. The
+slack of an iteration is the worst over the endpoints ``x_q`` and ``y_q`` of
+each CORDIC whose worst path starts at a register of that CORDIC.
 
 .. list-table:: Slack of the CORDIC iteration by build (ns)
    :header-rows: 1
@@ -408,17 +414,17 @@ from its own registers.
      - out
      - sync
      - Design, netlist report
-   * - default effort, 3 jobs, runs 1 to 3
+   * - release 1.0.1, default effort, 3 jobs, runs 1 to 3
      - +2.59
      - +2.77
      - +2.67
      - +0.47, all three runs equal
-   * - default effort, 1 job
+   * - release 1.0.1, default effort, 1 job
      - +2.59
      - +2.77
      - +2.67
      - +0.47
-   * - high effort, 3 jobs
+   * - release 1.0.1, high effort, 3 jobs
      - +2.33
      - +2.17
      - +2.49
@@ -428,16 +434,31 @@ from its own registers.
      - +0.45, −0.26 in one run
      - +0.69
      - +0.45
+   * - commit 4c75005, default effort
+     - +2.58
+     - +2.92
+     - +2.80
+     - +0.29
+   * - commit 4c75005, high effort
+     - +2.28
+     - +1.91
+     - +2.55
+     - −0.22, 2 endpoints below zero
 
-At the default effort the three runs and the run with one job gave the same
+On release 1.0.1 the three runs and the run with one job gave the same
 netlist (88,787 cells), so the figures above come from the RTL and not from
-the build. The sync unit's CORDIC has one more path into ``y_q``, the load of
-an operand selected by the refinement's magnitude index, at +1.59 ns. The high
-effort is not the project's setting (section "Effort"). Its two failing
-endpoints are a square of the correlator's window energy (−0.18 ns, unchanged
-RTL) and the registered angle sign of the output unit's CORDIC, ``z_negative_q``
-(−0.08 ns), whose 16-bit half sum is not part of this change. The x and y
-iteration keeps more than 2.1 ns in every build.
+the build. The sync unit's CORDIC has one more path into ``x_q`` and ``y_q``,
+the load of an operand selected by the refinement's magnitude index, at
++1.59 ns on release 1.0.1 and +1.64 ns on commit 4c75005 (+1.43 ns at the high
+effort). The high effort is not the project's setting (section "Effort"). On
+release 1.0.1 its two failing endpoints are a square of the correlator's
+window energy (−0.18 ns) and the registered angle sign of the output unit's
+CORDIC, ``z_negative_q`` (−0.08 ns), whose 16-bit half sum is not part of the
+carry-select iteration. On commit 4c75005 they are two products of the ddc's
+filter from its coefficient register, ``u_filter.coef[2]`` to
+``u_filter.part_i[48]`` (−0.22 ns) and to ``u_filter.part_q[15]``
+(−0.02 ns). The x and y iteration keeps more than 1.9 ns in every build since
+release 1.0.1.
 
 Layout and netlist checks
 -------------------------

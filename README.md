@@ -191,7 +191,7 @@ the three blocks side by side. Each target can also be run alone.
 | `make mutants-fe-pins` | the pin check of F05's eqy proof on the partitions of eqy's setup step, and on a copy with one pin left out, which must fail (outside CI) |
 | `make synth`, `make synth-fe`, `make synth-bf` | synthesis of each block at the slow corner with its SRAM macros (outside CI) |
 | `make pnr` | synthesis, layout of the HARQ back end's seven units at the slow and fast corners, timing of the whole block from the routed units, the results tables, the equivalence proofs (`make pnr-equiv`) and the gate-level tests (`make gls`) (outside CI, about 30 minutes) |
-| `make pnr-fe` | the same steps for the front end's seven units (`make layout-fe`, `make pnr-equiv-fe`, `make gls-fe`) (outside CI, about 30 minutes) |
+| `make pnr-fe` | the same steps for the front end's seven units (`make layout-fe`, `make pnr-equiv-fe`, `make gls-fe`) (outside CI, about 10 minutes) |
 
 Each simulation starts from a random register state drawn from its seed, except
 the gate-level runs, which start from x. CI installs what it uses (`.ci/run`)
@@ -268,10 +268,10 @@ RTL of release 1.0.1 and give the same figures as on release 1.0.
 | interpolator alone, worst fraction, flat +-8 kHz band | -58.6 dB | | `make fe-tables-report` |
 | formal proofs at full control sizes | no record lost or duplicated, queue and burst order, SYNCS, BUSY and CUT against their events, the sync sequencer idle within 594 cycles of a sample and a taken record's header within 18 cycles, the ring rule, and the modular compares of the ring, resampler and history: all proved unbounded by k-induction (depth 3 to 6) | proved, none undecided | `make formal` |
 | record outcomes reached from reset in the model of the record proofs | a queued record dropped (step 60) and a taken record dropped (step 61) reached; a full burst, a cut burst and a BUSY drop not reached, the search stopped after step 61 (not met) | every outcome reached | `make formal-fe-reach` |
-| setup slack of the synthesized netlist at 96 MHz, slow corner | +0.47 ns (88,787 cells, 2.55 mm² with 1.14 mm² of macros), no endpoint failing, the same in three runs | no negative slack | `make synth-fe` |
-| setup slack of the CORDIC's x and y iteration, slow corner | +2.59 ns (ddc), +2.77 ns (out), +2.67 ns (sync) in three runs and with one job; +2.17 ns at the high effort | no negative slack | `make synth-fe` |
-| layout of every unit at 96 MHz, slow and fast corners | every unit met, worst setup +0.943 ns (`enm_fe_control`, slow, `paddr` to `pslverr` with both port budgets), worst hold +0.158 ns (`enm_fe_ring`, fast), no router violation, no unrouted net, 4 + 1 SRAM macros placed | every net routed, no router violation, no negative setup or hold slack | `make pnr-fe` |
-| whole block timed from the routed units | setup +0.820 ns (slow), hold +0.157 ns (fast) | no negative slack | `make pnr-fe` |
+| setup slack of the synthesized netlist at 96 MHz, slow corner | +0.29 ns (88,862 cells, 2.55 mm² with 1.14 mm² of macros), no endpoint failing, the same netlist from both targets | no negative slack | `make synth-fe`, `make pnr-fe` |
+| setup slack of the CORDIC's x and y iteration, slow corner | +2.58 ns (ddc), +2.92 ns (out), +2.80 ns (sync); +1.91 ns at the high effort | no negative slack | `make synth-fe` |
+| layout of every unit at 96 MHz, slow and fast corners | every unit met, worst setup +0.793 ns (`enm_fe_resamp`, slow, `stat.newest` to `rd.req` with both port budgets), worst hold +0.168 ns (`enm_fe_ring`, fast), no router violation, no unrouted net, 4 + 1 SRAM macros placed | every net routed, no router violation, no negative setup or hold slack | `make pnr-fe` |
+| whole block timed from the routed units | setup +0.818 ns (slow), hold +0.168 ns (fast) | no negative slack | `make pnr-fe` |
 | netlist equivalence | RTL equal to the synthesized netlist (1,310 points, 5 macros compared at their pins), and each of the seven routed units equal to its synthesized module | equal, no undecided proof | `make pnr-fe` (`pnr-equiv-fe`) |
 | gate-level test of the synthesized netlist from x | `burst_a0` passes, 648 beats equal to the model, every control output known in all 1,796,942 cycles after reset; a netlist with an x held on `irq` fails the check | pass, every control output known after reset | `make pnr-fe` (`gls-fe`) |
 | mutants of the front end | 25 of 30 killed by their tests, 3 proved equivalent (F05 and F22 with eqy, F13 with eqy on the resampler and a SymbiYosys miter of the output unit), 2 waived (F07, F09) | every row killed or proved equivalent, at most two waived | `make mutants-fe-ci`, `make mutants-fe-equiv` |
@@ -281,16 +281,16 @@ Layout of the front end's units, from the steps of `make pnr-fe` (slacks in ns):
 
 | Unit | Cells | Macros | Die (µm) | Utilization | Setup slow | Setup fast | Hold slow | Hold fast | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `enm_fe_sync` | 46,640 | 0 | 1204 x 1204 | 50.7% | +3.342 | +3.690 | +0.244 | +0.181 | 0 | 0 |
-| `enm_fe_resamp` | 20,170 | 0 | 771 x 771 | 49.7% | +1.034 | +2.736 | +0.266 | +0.189 | 0 | 0 |
-| `enm_fe_ddc` | 16,159 | 0 | 725 x 725 | 49.7% | +4.062 | +5.879 | +0.265 | +0.192 | 0 | 0 |
-| `enm_fe_corr` | 14,981 | 1 | 900 x 850 | 41.9% | +2.714 | +3.452 | +0.235 | +0.191 | 0 | 0 |
-| `enm_fe_control` | 5,039 | 0 | 405 x 405 | 50.9% | +0.943 | +2.707 | +0.325 | +0.189 | 0 | 0 |
-| `enm_fe_out` | 4,779 | 0 | 389 x 389 | 51.4% | +3.162 | +3.634 | +0.386 | +0.195 | 0 | 0 |
-| `enm_fe_ring` | 2,667 | 4 | 1900 x 1100 | 56.1% | +2.569 | +3.385 | +0.200 | +0.158 | 0 | 0 |
+| `enm_fe_sync` | 46,606 | 0 | 1207 x 1207 | 50.4% | +3.292 | +3.678 | +0.252 | +0.187 | 0 | 0 |
+| `enm_fe_resamp` | 20,238 | 0 | 770 x 770 | 49.8% | +0.793 | +2.641 | +0.271 | +0.190 | 0 | 0 |
+| `enm_fe_ddc` | 16,494 | 0 | 725 x 725 | 50.1% | +4.411 | +6.108 | +0.318 | +0.190 | 0 | 0 |
+| `enm_fe_corr` | 15,256 | 1 | 900 x 850 | 42.0% | +2.380 | +3.320 | +0.235 | +0.186 | 0 | 0 |
+| `enm_fe_control` | 4,963 | 0 | 403 x 403 | 51.6% | +0.976 | +2.726 | +0.402 | +0.193 | 0 | 0 |
+| `enm_fe_out` | 4,818 | 0 | 390 x 390 | 51.5% | +2.982 | +3.559 | +0.405 | +0.195 | 0 | 0 |
+| `enm_fe_ring` | 2,307 | 4 | 1900 x 1100 | 55.9% | +2.663 | +3.410 | +0.243 | +0.168 | 0 | 0 |
 
 The front end is laid out unit by unit, each unit at full size, because the
-block (about 88,000 cells) is past the 40,000 cells up to which the
+block (about 89,000 cells) is past the 40,000 cells up to which the
 requirements take a block whole.
 
 `make fe-targets` runs at the reset value of every register other than the
@@ -298,10 +298,10 @@ replica, REPLICA_LEN and REPLICA_K, and prints every register it writes and
 reads back. All six of its figures were measured on the models of release
 1.0.1.
 
-The layouts of release 1.0.1 were run unit by unit (`make layout-fe-UNIT`),
-the three units whose RTL changed first, then the other four from the same
-netlist, followed by the block timing, the equivalence proofs and the
-gate-level test, the steps of `make pnr-fe` with one layout at a time.
+The layouts, the block timing, the equivalence proofs and the gate-level test
+above come from one run of `make pnr-fe` on the RTL of commit 4c75005, with
+all seven units laid out from one synthesized netlist, two at a time. The run
+took 9 minutes.
 
 ### Array beamformer
 
@@ -378,14 +378,12 @@ figures by unit in its synthesis document.
 - The units are laid out one at a time and not assembled on one die. The block
   timing of `make pnr-fe` takes the wires between units as ideal and leaves
   the clock insertion delays of the units unbalanced. Sign-off DRC, LVS and
-  metal fill are not part of `make pnr-fe`. The layouts of release 1.0.1 were
-  run with the single-step targets of `make pnr-fe`, one unit at a time, and
-  not with `make pnr-fe` itself.
+  metal fill are not part of `make pnr-fe`.
 - At `SYN_EFFORT=high`, which is not the project's setting, `make synth-fe`
-  misses by 0.18 ns on a square of the correlator's window energy and by
-  0.08 ns on the registered angle sign of the output unit's CORDIC
-  (`z_negative_q`). The CORDIC's x and y iteration keeps at least +2.17 ns
-  there, and at least +2.59 ns at the default effort.
+  misses by 0.22 ns and 0.02 ns on two products of the ddc's filter from its
+  coefficient register (`u_filter.coef[2]` to `part_i[48]` and `part_q[15]`).
+  The CORDIC's x and y iteration keeps at least +1.91 ns there, and at least
+  +2.58 ns at the default effort.
 - The pairing that meets a full queue in the cycle the resampler takes the
   head is tested in the sync unit testbench (`sync_full_take`) and proved
   (`make formal`, task `count`), but no top-level test reaches it.
