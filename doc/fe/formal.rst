@@ -612,7 +612,8 @@ last accepted with.
    * - State
      - Meaning
    * - none
-     - not accepted since reset or the last count load
+     - not accepted as a sample of the current numbering since reset or the
+       last count load (a stale sample of that count leaves it here)
    * - held
      - accepted with an even count, in the hold register, its word not yet
        written
@@ -638,21 +639,29 @@ Two parts of the design are replaced:
   value or the timing of an output.
 
 The correlator's reads (request and address) and the output unit's ready are
-free. The record is free apart from the rule below.
+free. The ddc's valid, sample, count and stale flag and the record are free
+apart from the rules below. The harness states the ddc's rules on its own
+record of the accepted samples and loads, not on the ring's fill or newest
+count, so a ring that keeps its fill wrongly cannot narrow them.
 
 .. list-table:: Assumptions of the ``rule`` task
    :header-rows: 1
 
    * - Assumption
      - Rule
+   * - ``assume_stale_first``
+     - a stale sample is offered only after a count load, and only until the
+       first sample without the stale flag is accepted after the last load
    * - ``assume_next_count``
-     - a sample accepted while the fill is not zero carries the newest count
-       plus one
+     - once a sample without the stale flag has been accepted since reset or
+       the last count load, every accepted sample carries the count of the
+       sample accepted before it plus one
    * - ``assume_load_disabled``
      - a count load comes only while ENABLE is clear and was clear in the
        cycle before
    * - ``assume_record_filled``
-     - a record is taken only while the fill is not zero
+     - a record is taken only after a sample without the stale flag has been
+       accepted since reset or the last count load
    * - ``assume_watch``
      - the watched count is constant and its word is the one the RAM model
        keeps
@@ -698,6 +707,11 @@ Every property is an immediate assertion in the harness.
        :math:`0 \le a < \min(\mathit{fill}, 8160)` and
        :math:`1 \le a < \min(\mathit{fill}, 8160)` for the true age of the
        next count to read
+   * - ``f_fill_count``
+     - the fill equals the number of samples accepted without the stale flag
+       since reset or the last count load, saturating at 8,192
+   * - ``f_stale_empty``
+     - a stale sample is accepted only while the fill is 0
 
 ``f_entry_data`` and ``f_read_fresh`` are the ring rule as the specification
 states it: no sample is delivered from a word already overwritten. A sample
@@ -708,7 +722,10 @@ its forwarding, the read pipeline and the resampler's sample buffer.
 an overwritten sample and never takes the next one past it. The cut comes in
 the cycle the resampler needs the sample, as the interface specification
 (section "Cut bursts") defines, which can be later than the overwrite while
-the interpolator works or ``m_bb`` is stalled.
+the interpolator works or ``m_bb`` is stalled. ``f_fill_count`` and
+``f_stale_empty`` give the fill after a count load: a stale sample is written
+and becomes the newest, but the fill stays 0 until the first sample of the new
+numbering, so no sample of the old numbering is readable under the ring rule.
 
 .. list-table:: Invariants of the ``rule`` task
    :header-rows: 1
@@ -732,6 +749,10 @@ the interpolator works or ``m_bb`` is stalled.
      - a lost watched sample is at least 8,192 samples old
    * - ``i_watch_filled``
      - once the watched sample is accepted, the fill is not zero
+   * - ``i_fresh_filled``, ``i_fresh_newest``
+     - the fill is not zero exactly when a sample without the stale flag has
+       been accepted since reset or the last count load, and from then on the
+       newest count is that of the last accepted sample
    * - ``i_quiet``, ``i_check_empty``, ``i_in_flight``
      - no read is in flight while the resampler is idle or checks a record,
        the buffer is empty in the check, and a read is in flight exactly while
@@ -790,7 +811,7 @@ Engines and results
      - k-induction, Bitwuzla
      - 4
      - proved, unbounded
-     - 144
+     - 83
    * - ``age``
      - k-induction, Bitwuzla
      - 1 (combinational)
@@ -800,15 +821,15 @@ Engines and results
      - k-induction, Bitwuzla
      - 6
      - proved, unbounded
-     - 4
+     - 2
 
 The times are wall-clock seconds of each task run alone with the command
 ``sby -f ring.sby -d <folder> <task>`` in ``formal/fe``, on the shared 8-core
-machine at a load of about 7, with the base case and the induction step of a
+machine at a load of about 6, with the base case and the induction step of a
 task on two processes. The ``rule`` task spends almost all of its time in the
-last induction step, and its time varies from run to run (113 seconds in an
-earlier run at the same load, 283 seconds at a load of about 30). With an
-induction length of 6 it needed 154 seconds of processor time.
+last induction step, and its time varies from run to run (67 and 69 seconds
+in two earlier runs at a load of about 12). With an induction length of 6 it
+took 114 seconds, 88 of them processor time.
 
 The properties were checked against faults planted in copies of the RTL,
 never in the product. Each fault made its task fail.
@@ -828,6 +849,10 @@ never in the product. Each fault made its task fail.
    * - the fetch takes the odd partner without checking that it is written
      - ``rule``
      - ``f_fetch_compare`` (induction)
+   * - the ring counts stale samples in its fill
+     - ``rule``
+     - ``f_fill_count``, ``f_stale_empty`` and ``i_fresh_filled``, in the
+       base case at step 3
    * - ``enm_fe_resamp_age`` reads every sample as written
      - ``age``
      - ``f_age_written``, ``f_age_stale``
@@ -840,6 +865,14 @@ never in the product. Each fault made its task fail.
    * - the same, for pairing only
      - ``hist``
      - ``f_pair_fit``, in the base case at step 5
+
+The fault that counts stale samples was also run against two reduced copies
+of the harness. Without ``f_fill_count``, ``f_stale_empty`` and
+``i_fresh_filled``, ``i_watch_none`` fails in the base case at step 3. Without any ``i_`` assertion, in a bounded check of
+30 cycles from reset, ``f_read_fresh`` fails at step 8, where the resampler
+reads a count that no sample of the current numbering has written. The
+unchanged RTL passed the same check through step 13, where the run reached
+the task's time-out of 600 seconds.
 
 A fault found only by the induction step leaves the task undecided, which
 fails ``make formal`` as a counterexample does.
@@ -864,6 +897,19 @@ top-level test runs them.
    * - ``enm_fe_ring_chk``
      - ``a_resamp_read_data``, ``a_corr_read_data``
      - three cycles after the grant, each such half returns that sample's data
+   * - ``enm_fe_ring_chk``
+     - ``a_fill_load``, ``a_fill_step``, ``a_stale_empty``
+     - as ``f_fill_count`` and ``f_stale_empty``
+   * - ``enm_fe_ddc_chk``
+     - ``a_stale_first``, ``a_count_next``
+     - the rules of ``assume_stale_first`` and ``assume_next_count`` at the
+       ddc's output, with the count of every sample checked against a
+       numbering kept apart from the ddc's counter
+   * - ``enm_fe_ddc_chk``
+     - ``a_stale_completion``, ``a_stale_load``, ``a_stale_stable``
+     - ``bb.stale`` is set exactly for a sample that completes in the cycle
+       of a count load or waits on the output when one comes, and is
+       otherwise stable while the sample waits
    * - ``enm_fe_resamp_chk``
      - ``a_entry_data``
      - a sample enters the window with the count and data that the ring
@@ -934,6 +980,24 @@ planted in a copy of the RTL, in the test named.
    * - flush is low in the idle state
      - ``burst_ap4``
      - ``a_flush_hold``, ``a_flush_after_reset``
+   * - the ring counts stale samples in its fill
+     - ``count_load_complete``, ``count_load_waiting``
+     - ``a_fill_step``, ``a_next_count``
+   * - the ddc does not mark a sample completed in the cycle of a load
+     - ``count_load_complete``
+     - ``a_stale_completion``, ``a_next_count``
+   * - the ddc does not mark a sample that waits on its output at a load
+     - ``count_load_waiting``
+     - ``a_stale_load``, ``a_next_count``
+   * - the ddc gives the loaded count to the sample completed in the cycle of
+       the load
+     - ``count_load_complete``
+     - ``a_count_next``
+
+``a_stale_empty``, ``a_stale_first`` and ``a_stale_stable`` were not seen to
+fail. The ddc holds one sample at a time, so a fault of the stale flag alone
+breaks ``a_stale_completion`` or ``a_stale_load`` first, and a stale sample
+can follow a sample of the new numbering only if the ddc reorders its output.
 
 ``a_resamp_rule_kept`` was not seen to fail. It is the correlator's
 ``a_corr_rule_kept`` applied to the resampler's address, and a fault in the
@@ -952,3 +1016,7 @@ Not covered
   such as the open cluster's span in the sync unit.
 * Differences outside the signed 32-bit range, where the specification reads
   every difference modulo :math:`2^{32}` and the true answer is not given.
+* The ddc's numbering and its stale flag. The ``rule`` task assumes their
+  rules, and ``enm_fe_ddc_chk`` asserts them in every top-level test. The
+  assumption allows any number of stale samples after a load, where the ddc
+  gives at most one.

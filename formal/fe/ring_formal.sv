@@ -12,6 +12,7 @@ module enm_fe_ring_formal
     input logic bb_valid,
     input logic [SampleW-1:0] bb_sample,
     input logic [TimeW-1:0] bb_count,
+    input logic bb_stale,
     input logic corr_ready,
     input logic count_load,
 
@@ -60,6 +61,7 @@ module enm_fe_ring_formal
   assign bb.valid = bb_valid;
   assign bb.sample = bb_sample;
   assign bb.count = bb_count;
+  assign bb.stale = bb_stale;
   assign stat.corr_ready = corr_ready;
   assign corr_rd.req = corr_req;
   assign corr_rd.addr = corr_addr;
@@ -102,24 +104,44 @@ module enm_fe_ring_formal
   assign rec_fire = rec.valid && rec.ready;
   assign first = rec_in.start[PosW-1:FracW] - TimeW'(Taps / 2 - 1);
 
-  // ddc rules: consecutive counts while the ring holds samples, and a count load only
-  // while ENABLE has been clear for a cycle
+  // ddc rules, kept apart from the ring's state: stale samples only between a count load and
+  // the first sample of the new numbering, consecutive counts from that sample on, and a count
+  // load only while ENABLE has been clear for a cycle
   logic enable_q;
+  logic loaded;
+  logic fresh_taken;
+  logic [TimeW-1:0] last_count;
 
   always_ff @(posedge clk) begin
     enable_q <= enable;
   end
 
+  always_ff @(posedge clk) begin
+    loaded <= rst_n && (loaded || count_load);
+    if (!rst_n || count_load) begin
+      fresh_taken <= 1'b0;
+    end else if (u_ring.accept && !bb_stale) begin
+      fresh_taken <= 1'b1;
+    end
+    if (u_ring.accept) begin
+      last_count <= bb_count;
+    end
+  end
+
+  assume_stale_first :
+  assume property (@(posedge clk) !rst_n || !(bb_valid && bb_stale) ||
+      (loaded && !fresh_taken));
+
   assume_next_count :
-  assume property (@(posedge clk) !rst_n || !(u_ring.accept && (u_ring.fill_q != '0)) ||
-      (bb_count == u_ring.newest_q + 1'b1));
+  assume property (@(posedge clk) !rst_n || !(u_ring.accept && fresh_taken) ||
+      (bb_count == last_count + 1'b1));
 
   assume_load_disabled :
   assume property (@(posedge clk) !rst_n || !count_load || (!enable && !enable_q));
 
-  // a record exists only after samples were written
+  // a record exists only after samples of the current numbering were written
   assume_record_filled :
-  assume property (@(posedge clk) !rst_n || !rec_fire || (u_ring.fill_q != '0));
+  assume property (@(posedge clk) !rst_n || !rec_fire || fresh_taken);
 
   // the ram model watches the word of the watched sample
   logic [TimeW-1:0] watch_q;
@@ -157,8 +179,8 @@ module enm_fe_ring_formal
   assume_range :
   assume property (@(posedge clk) !rst_n || !(check || run) || (win_age <= AgeMax));
 
-  // watched sample: not written since reset or the last count load, held in the hold
-  // register, in its ram word, or lost to a later write
+  // watched sample: not written since reset or the last count load (a stale sample of its
+  // count included), held in the hold register, in its ram word, or lost to a later write
   typedef enum logic [1:0] {
     WatchNone = 2'd0,
     WatchHeld = 2'd1,
@@ -171,7 +193,7 @@ module enm_fe_ring_formal
   logic watch_accept;
   logic watch_word_write;
 
-  assign watch_accept = u_ring.accept && (bb_count == watch);
+  assign watch_accept = u_ring.accept && !bb_stale && (bb_count == watch);
   assign watch_word_write = u_ring.write_word && (u_ring.write_addr == watch[RingAddrW:1]);
 
   always_ff @(posedge clk) begin
@@ -275,6 +297,29 @@ module enm_fe_ring_formal
       i_watch_lost : assert ((watch_state != WatchLost) || (watch_age >= TimeW'(RingSamples)));
 
       i_watch_filled : assert ((watch_state == WatchNone) || (u_ring.fill_q != '0));
+
+      i_fresh_filled : assert (fresh_taken == (u_ring.fill_q != '0));
+
+      i_fresh_newest : assert (!fresh_taken || (last_count == u_ring.newest_q));
+    end
+  end
+
+  // fill: the samples of the current numbering, saturating
+  logic [FillW-1:0] fill_model;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || count_load) begin
+      fill_model <= '0;
+    end else if (u_ring.accept && !bb_stale && (fill_model != FillW'(RingSamples))) begin
+      fill_model <= fill_model + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      f_fill_count : assert (u_ring.fill_q == fill_model);
+
+      f_stale_empty : assert (!(u_ring.accept && bb_stale) || (u_ring.fill_q == '0));
     end
   end
 

@@ -30,7 +30,7 @@ arrive meanwhile wait in the FIFO.
      - converter samples, ``tuser`` and ``tlast`` are ignored
    * - ``bb``
      - ``enm_fe_bb_if.source``
-     - baseband samples with their count
+     - baseband samples with their count and stale flag
    * - ``ctrl``
      - ``enm_fe_ctrl_if.ddc``
      - CARRIER, sample count load, next count, OVERRUN event
@@ -137,13 +137,22 @@ Sample count
 
 A counter holds the count that the next baseband sample will carry and
 drives ``ctrl.next_count``. The output register takes it when a filter pass
-ends, and the counter then advances by one. A ``ctrl.count_load`` pulse
-writes ``ctrl.count_value`` into the counter. A load in the same cycle as the
-end of a pass leaves that sample with the old count and applies to the sample
-after it. A sample already waiting on the output keeps its count. The count
-starts at 0 after reset and wraps modulo :math:`2^{32}`. It is kept as two
-16-bit halves, with the upper half plus one registered beside it, so a step
-adds 16 bits.
+ends (cycle 72 above), and the counter then advances by one. A
+``ctrl.count_load`` pulse writes ``ctrl.count_value`` into the counter. A load
+in the same cycle as the end of a pass leaves that sample with the old count
+and applies to the sample after it. A sample already waiting on the output
+keeps its count. The count starts at 0 after reset and wraps modulo
+:math:`2^{32}`. It is kept as two 16-bit halves, with the upper half plus one
+registered beside it, so a step adds 16 bits.
+
+``bb.stale`` marks a sample whose count is of the numbering before the last
+load, so that the ring leaves it out of its fill. It is registered with the
+sample at the end of a pass, set when ``ctrl.count_load`` is high in that
+cycle and clear otherwise. A load that comes while a sample waits on the
+output sets it. The flag is cleared by reset and is meaningful only while
+``bb.valid`` is high. Because the unit holds one sample at a time, at most one
+stale sample follows a load, and it leaves before any sample of the new
+numbering.
 
 Design tables
 -------------
@@ -214,9 +223,15 @@ Checks
 underflows, that OVERRUN pulses exactly for a beat that found the FIFO full,
 that only one sample is in flight, that a filter result never overwrites a
 waiting output, and that ``bb.valid`` holds with stable data and count until
-``bb.ready``. ``enm_fe_cordic_chk.sv`` and ``enm_fe_divider_chk.sv`` are
-bound to every CORDIC and divider and assert that ``done`` comes exactly 17
-and 61 cycles after an uninterrupted start, and never otherwise.
+``bb.ready``. It follows the numbering apart from the counter (0 after reset
+or the loaded value, then one up for each completed sample) and asserts that
+every sample leaves with that count, that ``bb.stale`` is set exactly for a
+sample completed in the cycle of a load or waiting when a load comes and is
+otherwise stable while the sample waits, and that a stale sample is never
+offered after a sample of the new numbering was taken.
+``enm_fe_cordic_chk.sv`` and ``enm_fe_divider_chk.sv`` are bound to every
+CORDIC and divider and assert that ``done`` comes exactly 17 and 61 cycles
+after an uninterrupted start, and never otherwise.
 
 The CORDIC and the divider have a testbench of their own
 (``dv/fe/unit/cordic``, run by ``make test-fe-cordic``), which compares both

@@ -16,7 +16,7 @@ in a fixed frame of four cycles.
      - Use
    * - ``bb``
      - ``enm_fe_bb_if.sink``
-     - baseband samples and their counts from the ddc
+     - baseband samples, their counts and stale flags from the ddc
    * - ``corr_rd``
      - ``enm_fe_ring_rd_if.ring``
      - word reads of the correlator
@@ -77,28 +77,36 @@ follows.
 Note that ``bb.ready`` depends on bit 0 of ``bb.count``, which is stable while
 ``bb.valid`` is high. An odd sample waits at most three cycles for slot 1.
 
-A sample accepted in cycle :math:`a` raises ``written`` in cycle :math:`a + 1`,
-and ``newest`` and ``fill`` include it from that cycle. A read granted in cycle
-:math:`a + 1` or later returns it. An even sample is returned from the hold
-register until its odd partner has been written, because its word in the RAM
-is still stale. The hold register is copied at the grant and the copy travels
-with the read, so the next even sample may enter the register before the data
-returns. The odd half of a word whose even sample is still held is stale and
-is never readable under the ring rule.
+A sample accepted in cycle :math:`a` raises ``written`` in cycle :math:`a +
+1`, and ``newest`` includes it from that cycle, as does ``fill`` unless the
+sample is stale. A read granted in cycle :math:`a + 1` or later returns it. An
+even sample is returned from the hold register until its odd partner has been
+written, because its word in the RAM is not yet written. The hold register is
+copied at the grant and the copy travels with the read, so the next even
+sample may enter the register before the data returns. The odd half of a word
+whose even sample is still held is stale and is never readable under the ring
+rule.
 
 Fill and newest
 ---------------
 
-``fill`` counts the samples accepted since reset or since the last
-``count_load``, and saturates at 8,192. ``newest`` is the count of the last
-accepted sample, and is all ones after reset. A ``count_load`` clears the
-fill and empties the hold register. If a sample is accepted in the same cycle
-as a ``count_load``, it belongs to the old numbering: it is written and
-becomes ``newest``, but the fill is cleared and does not count it. Because
-the ddc numbers its samples consecutively, every accepted sample while the
-fill is non-zero carries ``newest + 1`` (modulo :math:`2^{32}`). The first
-sample after a ``count_load`` may have an odd count, and its word is then
-written with a stale even half, which the fill never lets a reader use.
+``fill`` counts the accepted samples of the current numbering and saturates
+at 8,192. ``newest`` is the count of the last accepted sample, and is all ones
+after reset. A ``count_load`` clears the fill and empties the hold register.
+
+A ``count_load`` can meet a sample of the old numbering in two ways. The
+sample may be accepted in the cycle of the load itself, where the clear takes
+precedence. Or the ddc completed it in or before that cycle without handing it
+over yet, and it arrives with ``bb.stale`` set. Both are written,
+raise ``written`` and become ``newest``, but the fill does not count them.
+The ddc holds one sample at a time and offers them in order, so a stale
+sample is accepted only while the fill is 0 and no reader can use it. The
+first sample counted after a load carries the loaded value.
+
+Because the ddc numbers its samples consecutively, every sample accepted while
+the fill is non-zero carries ``newest + 1`` (modulo :math:`2^{32}`). The first
+sample of a numbering may have an odd count, and its word is then written with
+an even half of another numbering, which the fill never lets a reader use.
 
 Readers apply the ring rule themselves: sample :math:`t` may be used only when
 :math:`0 \leq \mathit{newest} - t < \min(\mathit{fill}, 8160)`, with the
@@ -128,6 +136,10 @@ The bound checker ``enm_fe_ring_chk`` checks the following:
   with its word write.
 * ``written`` follows each acceptance by one cycle, and ``newest`` changes only
   then, to the accepted count.
-* Every accepted sample carries ``newest + 1`` while the fill is non-zero.
+* Every accepted sample carries ``newest + 1`` while the fill is non-zero,
+  and a stale sample is accepted only while the fill is 0.
 * The fill is cleared by ``count_load``, grows by one with each accepted
-  sample and stops at 8,192.
+  sample that is not stale and stops at 8,192.
+* Every half of a word granted to a reader that the ring rule allows holds
+  the sample of that count and numbering, and the read returns its data. A
+  stale sample counts as belonging to no numbering.

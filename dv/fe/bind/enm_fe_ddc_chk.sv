@@ -15,7 +15,10 @@ module enm_fe_ddc_chk
     input logic bb_valid,
     input logic bb_ready,
     input logic [SampleW-1:0] bb_sample,
-    input logic [TimeW-1:0] bb_count
+    input logic [TimeW-1:0] bb_count,
+    input logic bb_stale,
+    input logic count_load,
+    input logic [TimeW-1:0] count_value
 );
 
   logic fifo_full;
@@ -71,11 +74,67 @@ module enm_fe_ddc_chk
       {bb_sample, bb_count}
   ));
 
+  // sample numbering, from 0 after reset or the loaded value, one up for each completed sample
+  logic [TimeW-1:0] count_expect;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_expect <= '0;
+    end else if (count_load) begin
+      count_expect <= count_value;
+    end else if (filter_done) begin
+      count_expect <= count_expect + 1'b1;
+    end
+  end
+
+  a_count_next :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && filter_done |=> bb_count == $past(
+      count_expect
+  ));
+
+  // A sample is stale when a load meets its completion or its wait on the output, and
+  // otherwise not.
+  a_stale_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && filter_done |=> bb_stale == $past(
+      count_load
+  ));
+
+  a_stale_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && bb_valid && !bb_ready && count_load |=> bb_stale);
+
+  a_stale_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && bb_valid && !bb_ready && !count_load |=> $stable(
+      bb_stale
+  ));
+
+  // the rule that the ring proof assumes: a stale sample only after a load, and before the first
+  // sample of the new numbering
+  logic loaded;
+  logic fresh_taken;
+
+  always_ff @(posedge clk) begin
+    loaded <= rst_n && (loaded || count_load);
+    if (!rst_n || count_load) begin
+      fresh_taken <= 1'b0;
+    end else if (bb_valid && bb_ready && !bb_stale) begin
+      fresh_taken <= 1'b1;
+    end
+  end
+
+  a_stale_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && bb_valid && bb_stale |-> loaded && !fresh_taken);
+
   c_overrun :
   cover property (@(posedge clk) disable iff (!rst_n) ev_overrun);
 
   c_output_stall :
   cover property (@(posedge clk) disable iff (!rst_n) bb_valid && !bb_ready && fifo_full);
+
+  c_stale_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) bb_valid && bb_ready && bb_stale);
 
 endmodule
 
@@ -94,5 +153,8 @@ bind enm_fe_ddc enm_fe_ddc_chk u_ddc_chk (
     .bb_valid(bb.valid),
     .bb_ready(bb.ready),
     .bb_sample(bb.sample),
-    .bb_count(bb.count)
+    .bb_count(bb.count),
+    .bb_stale(bb.stale),
+    .count_load(ctrl.count_load),
+    .count_value(ctrl.count_value)
 );

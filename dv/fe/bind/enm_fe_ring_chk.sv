@@ -8,6 +8,7 @@ module enm_fe_ring_chk
     input logic sample_odd,
     input logic [TimeW-1:0] sample_count,
     input logic [SampleW-1:0] sample,
+    input logic stale,
     input logic corr_ready,
     input logic count_load,
     input logic ram_en,
@@ -93,11 +94,14 @@ module enm_fe_ring_chk
   // newest and fill
   logic [FillW-1:0] fill_expect;
 
-  assign fill_expect = (accept && (fill != FillW'(RingSamples))) ? fill + 1'b1 : fill;
+  assign fill_expect = (accept && !stale && (fill != FillW'(RingSamples))) ? fill + 1'b1 : fill;
 
   a_next_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && (fill != '0) |-> sample_count == newest + 1'b1);
+
+  a_stale_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && stale |-> fill == '0);
 
   a_newest :
   assert property (@(posedge clk) disable iff (!rst_n) accept |=> newest == $past(sample_count));
@@ -115,7 +119,8 @@ module enm_fe_ring_chk
   assert property (@(posedge clk) disable iff (!rst_n) !count_load |=> fill == $past(fill_expect));
 
   // every sample accepted, kept until the sample 8,192 counts later replaces it, and
-  // valid only in the numbering it was accepted in
+  // valid only in the numbering it was accepted in. A stale sample belongs to no numbering
+  // that can be read, so its slot is marked empty.
   localparam int unsigned SlotW = $clog2(RingSamples);
 
   logic [SampleW-1:0] shadow_data[RingSamples];
@@ -133,7 +138,7 @@ module enm_fe_ring_chk
         shadow_data[sample_count[SlotW-1:0]] <= sample;
         shadow_count[sample_count[SlotW-1:0]] <= sample_count;
         shadow_epoch[sample_count[SlotW-1:0]] <= epoch;
-        shadow_valid[sample_count[SlotW-1:0]] <= 1'b1;
+        shadow_valid[sample_count[SlotW-1:0]] <= !stale;
       end
       if (count_load) begin
         epoch <= epoch + 1'b1;
@@ -218,6 +223,7 @@ bind enm_fe_ring enm_fe_ring_chk u_ring_chk (
     .sample_odd(sample_odd),
     .sample_count(bb.count),
     .sample(bb.sample),
+    .stale(bb.stale),
     .corr_ready(stat.corr_ready),
     .count_load(ctrl.count_load),
     .ram_en(ram_en),
