@@ -77,9 +77,9 @@ follows.
 Note that ``bb.ready`` depends on bit 0 of ``bb.count``, which is stable while
 ``bb.valid`` is high. An odd sample waits at most three cycles for slot 1.
 
-A sample accepted in cycle :math:`a` raises ``written`` in cycle :math:`a +
-1`, and ``newest`` includes it from that cycle, as does ``fill`` unless the
-sample is stale. A read granted in cycle :math:`a + 1` or later returns it. An
+A sample accepted in cycle :math:`a` raises ``written`` in cycle
+:math:`a + 1`, and ``newest`` includes it from that cycle, as does ``fill``
+unless the sample is stale. A read granted in cycle :math:`a + 1` or later returns it. An
 even sample is returned from the hold register until its odd partner has been
 written, because its word in the RAM is not yet written. The hold register is
 copied at the grant and the copy travels with the read, so the next even
