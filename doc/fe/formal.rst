@@ -82,7 +82,9 @@ it computes.
        :math:`N` are free, with :math:`N` not zero. The record carries the
        sequence number of the unit, and its other fields are zero.
      - ``enm_fe_sync_chk``: ``a_calc_single``, ``a_calc_owed``,
-       ``a_calc_span``, ``a_calc_entry``, ``a_calc_record``, ``a_push_length``
+       ``a_calc_span``, ``a_calc_entry``, ``a_calc_record``, ``a_push_length``,
+       and for the class flags ``a_used_rule``, ``a_span_rule`` and
+       ``a_fit_used``
    * - ``enm_fe_resamp_farrow``
      - one ``done`` for each ``start`` since the last flush, at any later time,
        with a free result, and ``running`` falling at any time after a start
@@ -437,6 +439,10 @@ written apart from the proof's.
    * - ``a_push_length``, ``a_calc_single``, ``a_calc_owed``, ``a_calc_span``,
        ``a_calc_entry``, ``a_calc_record``
      - the rules of the calculator's stand-in
+   * - ``a_used_rule``, ``a_span_rule``, ``a_fit_used``
+     - the class flags and ageing span that the stand-in leaves free: a class
+       is in use exactly when its copied D and N are non-zero, the span is the
+       largest D + tau over those classes, and no other class fits
    * - ``a_seq_idle_within``, ``a_ready_within``
      - after a sample is taken, the sequencer is idle again within 594 cycles
        and ``metric.ready`` is high within 595
