@@ -295,8 +295,9 @@ requirements take a block whole.
 
 `make fe-targets` runs at the reset value of every register other than the
 replica, REPLICA_LEN and REPLICA_K, and prints every register it writes and
-reads back. All six of its figures were measured on the models of release
-1.0.1.
+reads back. All six of its figures were measured on the models of this
+revision, which follow the fill and format class rules, and are those that
+the models of release 1.0.1 gave.
 
 The layouts, the block timing, the equivalence proofs and the gate-level test
 above come from one run of `make pnr-fe` on the RTL of commit 4c75005, with
