@@ -283,21 +283,23 @@ folder. The review cases are those of the design review record.
        process follow each other as closely as admission allows.
      - DR-2 as far as the ports reach, every HARQ rules row
    * - regs_read_only
-     - Writes of all ones and all zeros to every read-only register, with the
-       counters non-zero: each write completes with ``pslverr`` and changes
-       nothing.
+     - Writes of all ones and all zeros to every read-only register, and of
+       all ones without strobes, with the counters non-zero: each write
+       completes with ``pslverr`` and changes nothing.
      -
    * - regs_map
      - Reset value of every register and of every counter address of the
        eight links, indices 13 to 15 included. Writes to every read-only
-       register and counter address complete with ``pslverr`` and change
-       nothing. Random legal values round trip through MAX_TX, LIFETIME,
+       register and counter address, with each of the 16 strobe patterns,
+       none included, complete with ``pslverr`` and change nothing. Random
+       legal values round trip through MAX_TX, LIFETIME,
        TICK_DIV, SHARE and IRQ_ENABLE, and bits outside the fields read zero.
        Illegal values are refused, also when they come from bits outside the
        field or from a byte merge: MAX_TX, LIFETIME and TICK_DIV of zero and
        SHARE of 33 to 63. Byte writes are merged before the check, and a write
        without strobes succeeds and changes nothing on every writable register,
-       FLUSH and COUNTER_CLEAR included. Every ``pprot`` value is used. Every
+       FLUSH and COUNTER_CLEAR included, whether its value would be illegal,
+       legal and new, or all ones. Every ``pprot`` value is used. Every
        unmapped word of the address space and every unaligned address of a
        mapped word completes with ``pslverr`` and reads zero. COUNTER_CLEAR
        reads zero and acts on bit 0 only, and counters read right behind it
@@ -428,7 +430,16 @@ folder. The review cases are those of the design review record.
        during its decode gives FAIL or ACK with the expired flag and no
        TIMEOUT. SHARE changed while a link holds buffers moves its refusal.
      - DR-5, DR-8
-   * - harq_flush_race
+   * - harq_max_tx_decode
+     - MAX_TX written 4,000 cycles after a burst's last beat, while its decode
+       runs, and kept until the outcome, which must come at least 2,000
+       cycles after the write. Failing decodes at counts 3 and 1 with MAX_TX
+       lowered from 5 to the count, and at count 3 with MAX_TX lowered to 2,
+       give FAIL and free the buffer, and the process takes the next frame as
+       new. At counts 2 and 3, MAX_TX lowered from 5 to 3 and raised from 3
+       to 9 gives NACK, and lowered from 9 to 4 at count 4 gives FAIL. A
+       passing decode at count 1 with MAX_TX lowered to 1 is delivered.
+     - a configuration write during a decode
      - Eight flushes, each written while a decode of the link's process 0
        runs, with bursts queued behind the decode on counting processes 1 to
        31. FLUSH reads busy until the decode's NACK, each burst gives the

@@ -199,6 +199,7 @@ package enm_tb_harq_tests_pkg;
         "harq_sbm_cases": harq_sbm_cases();
         "harq_restart_mask": harq_restart_mask();
         "harq_config_aging": harq_config_aging();
+        "harq_max_tx_decode": harq_max_tx_decode();
         "harq_flush_race": harq_flush_race();
         "harq_mpay_stall": harq_mpay_stall();
         "race_release_grant": race_release_grant();
@@ -601,6 +602,83 @@ package enm_tb_harq_tests_pkg;
       env.configure(MaxTxReset, LifetimeReset, TickDivReset, 4);
       step(junk, 5, 6, 1, 0, p, DecBusy, 0);
       check_pool(7);
+      env.final_check();
+    endtask
+
+    // MAX_TX written 4,000 cycles after the last beat, past the combine and well before the
+    // earliest end of a decode, and left at the new value until the outcome
+    task automatic max_tx_during_decode(enm_channel channel, int link, int proc_id, int seq,
+                                        int inc, payload_t payload, int at_start, int written_value,
+                                        dec_type_e expected, int count, int next_inc = -1);
+      enm_burst b = burst(channel, link, proc_id, seq, inc, payload);
+      int earlier = env.scoreboard.log.size();
+      enm_decision d;
+      longint written;
+
+      env.configure(at_start, LifetimeReset, TickDivReset, ShareReset);
+      env.demod.send(b);
+      while (env.scoreboard.admitted.size() == 0) @(posedge env.sys.clk);
+      env.wait_cycles(4000);
+      if (decision_index(earlier, link, proc_id) >= 0) tb_error("decision before the MAX_TX write");
+      env.write_reg(RegMaxTx, written_value);
+      written = env.sys.cycle;
+      env.model.max_tx = written_value;
+      env.wait_quiet();
+
+      d = decision_of(earlier, link, proc_id);
+      if (d == null) begin
+        tb_error($sformatf("MAX_TX %0d to %0d during a decode: no decision", at_start,
+                           written_value));
+        return;
+      end
+      if (d.cycle < written + 2000) begin
+        tb_error($sformatf("decision %0d cycles after the MAX_TX write, not inside the decode",
+                           d.cycle - written));
+      end
+      if (d.hdr.dtype != expected || d.hdr.count != count ||
+          (next_inc >= 0 && d.hdr.next_inc != next_inc)) begin
+        tb_error($sformatf("MAX_TX %0d to %0d during a decode: %s, expected %s with count %0d",
+                           at_start, written_value, d.describe(), expected.name(), count));
+      end
+    endtask
+
+    // A failing decode whose count reaches MAX_TX lowered while it runs fails, and one whose
+    // count stays below MAX_TX, lowered or raised, gets its NACK. A passing decode delivers.
+    task harq_max_tx_decode();
+      payload_t p = random_payload();
+      env.sink.ready_percent = 100;
+
+      // lowered to the count: third transmission, then the first
+      step(junk, 4, 3, 2, 0, p, DecNack, 1);
+      step(junk, 4, 3, 2, 1, p, DecNack, 2);
+      max_tx_during_decode(junk, 4, 3, 2, 2, p, MaxTxReset, 3, DecFail, 3);
+      check_pool(0);
+      max_tx_during_decode(junk, 4, 4, 6, 0, p, MaxTxReset, 1, DecFail, 1);
+      check_pool(0);
+
+      // lowered below the count
+      env.configure(MaxTxReset, LifetimeReset, TickDivReset, ShareReset);
+      step(junk, 4, 5, 1, 0, p, DecNack, 1);
+      step(junk, 4, 5, 1, 1, p, DecNack, 2);
+      max_tx_during_decode(junk, 4, 5, 1, 2, p, MaxTxReset, 2, DecFail, 3);
+      check_pool(0);
+
+      // the failed frame's process is idle without a record
+      env.configure(MaxTxReset, LifetimeReset, TickDivReset, ShareReset);
+      step(junk, 4, 3, 2, 0, p, DecNack, 1);
+
+      // lowered and raised, still above the count, then lowered to it
+      step(junk, 4, 6, 3, 0, p, DecNack, 1);
+      max_tx_during_decode(junk, 4, 6, 3, 1, p, MaxTxReset, 3, DecNack, 2, 2);
+      max_tx_during_decode(junk, 4, 6, 3, 2, p, 3, 9, DecNack, 3, 3);
+      max_tx_during_decode(junk, 4, 6, 3, 3, p, 9, 4, DecFail, 4);
+      check_pool(1);
+
+      // a passing decode delivers whatever MAX_TX says
+      max_tx_during_decode(clean, 4, 7, 5, 0, p, MaxTxReset, 1, DecAck, 1);
+      check_pool(1);
+
+      env.configure(MaxTxReset, LifetimeReset, TickDivReset, ShareReset);
       env.final_check();
     endtask
 

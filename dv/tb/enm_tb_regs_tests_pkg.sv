@@ -268,13 +268,15 @@ package enm_tb_regs_tests_pkg;
       env.wait_quiet();
       check_map("with counters");
 
-      // read-only registers and every counter address, 13 to 15 included
+      // read-only registers and every counter address, 13 to 15 included, with every strobe
+      // pattern, none included
       read_only = '{RegVersion, RegPool, RegMalformed, RegTxError, RegNoticeLost};
       for (int l = 0; l < NumLinks; l++) for (int c = 0; c < 16; c++) read_only.push_back(counter_addr(l, c));
       foreach (read_only[i]) begin
-        write(read_only[i], 32'hFFFF_FFFF, 1);
-        write(read_only[i], $urandom, 1, 4'($urandom_range(1, 15)));
+        for (int strb = 0; strb < 16; strb++) write(read_only[i], 32'hFFFF_FFFF, 1, 4'(strb));
+        write(read_only[i], $urandom, 1, 4'($urandom_range(0, 15)));
         write(read_only[i], 32'h0, 1);
+        write(read_only[i], 32'h0, 1, 4'b0000);
       end
       check_map("after writes to read-only registers");
 
@@ -340,8 +342,12 @@ package enm_tb_regs_tests_pkg;
         expect_reg(addr, shadow[addr], $sformatf("register %h after a byte write", addr));
       end
 
-      // no strobe: even a zero or a go bit changes nothing
-      foreach (writable[i]) write(writable[i], 32'h0, 0, 4'b0000);
+      // no strobe: even a zero, a legal new value or a go bit changes nothing
+      foreach (writable[i]) begin
+        write(writable[i], 32'h0, 0, 4'b0000);
+        write(writable[i], ~shadow[writable[i]], 0, 4'b0000);
+        write(writable[i], 32'hFFFF_FFFF, 0, 4'b0000);
+      end
       write(RegShare, 32'hFFFF_FFFF, 0, 4'b0000);
       write(RegIrqStatus, 32'hFF, 0, 4'b0000);
       write(RegCounterClear, 32'h1, 0, 4'b0000);

@@ -993,6 +993,7 @@ package enm_tb_tests_pkg;
     // every read-only register refuses a write and keeps its value
     task regs_read_only();
       bit [31:0] previous;
+      bit slverr;
       bit [ApbAddrW-1:0] read_only[$] = '{
           RegVersion, RegPool, RegMalformed, RegTxError, RegNoticeLost,
           RegCounterBase, RegCounterBase + 12'h0C4
@@ -1004,6 +1005,9 @@ package enm_tb_tests_pkg;
         env.read_reg(read_only[i], previous);
         env.write_reg(read_only[i], 32'hFFFF_FFFF, 1);
         env.write_reg(read_only[i], 32'h0, 1);
+        env.apb.write(read_only[i], 32'hFFFF_FFFF, slverr, 4'b0000);
+        if (!slverr)
+          tb_error($sformatf("write without strobes to read-only %h accepted", read_only[i]));
         env.check_reg(read_only[i], previous, $sformatf("read-only register %h after a write",
                                                         read_only[i]));
       end
