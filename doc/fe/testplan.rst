@@ -42,7 +42,8 @@ and ``$error``.
        write has its access phase a given number of cycles after a mark,
        of an earlier run (``irq``) in the same count from the end of its own
        reset, or of the same run (beat), and fails the test when the APB is
-       busy in that cycle.
+       busy in that cycle. A read can follow it back to back, with its
+       access phase two cycles after that of the write.
    * - converter driver
      - Offers each beat for one cycle, as a converter that cannot wait, and
        flags a beat refused out of reset.
@@ -181,9 +182,10 @@ about them, the multipath tests included.
      - CARRIER, THRESHOLD 0xFFFF, CLUSTER_SPAN 16, FORMAT_D0
      - the carrier phase is held to saturate the ddc, and only saturated
        windows may pass
-   * - pair_race, replica_enabled, replica_length, count_wrap, status_detect,
-       count_load_complete, count_load_waiting, count_load_sweep, the
-       register tests and the reset tests
+   * - pair_race, replica_enabled, replica_enabled_strobes, replica_length,
+       count_wrap, status_detect, count_load_complete, count_load_waiting,
+       count_load_sweep, count_load_fill, the register tests and the reset
+       tests
      - the registers named in their rows below
      - the register is the subject
    * - format_unused_class, format_unused_span
@@ -303,6 +305,14 @@ outcome into ``expected.txt``.
      - REPLICA_ADDR, REPLICA_DATA and SAMPLE_COUNT writes while enabled are
        refused and change nothing, and the burst that follows is synced
      -
+   * - replica_enabled_strobes
+     - REPLICA_DATA written with each of the 16 strobe patterns while
+       enabled, first with REPLICA_ADDR equal to REPLICA_COUNT (128) and then
+       at entry 5 of the replica. Every write with a strobe is refused, also
+       with only bytes 2 and 3 strobed, the write without strobes succeeds,
+       and REPLICA_ADDR and REPLICA_COUNT read unchanged after each. The
+       burst that follows is synced with the replica as loaded
+     -
    * - replica_length
      - ENABLE refused with REPLICA_COUNT below REPLICA_LEN, REPLICA_LEN above
        the entries loaded, below 64 or above 1,024 refused, then a burst with
@@ -338,6 +348,13 @@ outcome into ``expected.txt``.
        starts a numbering of the sample's parity with a load away from any
        sample and loads a count of the same parity around the sample. FILL
        and SAMPLE_COUNT are read after that sample and after the next
+     - FR-5
+   * - count_load_fill
+     - The load cycles of count_load_sweep, each with a sample of the current
+       numbering in the ring first (FILL reads 1) and FILL read back to back
+       behind the SAMPLE_COUNT write, so its access phase is the cycle after
+       the one in which the load acts. FILL must read 0 there, and
+       SAMPLE_COUNT and FILL are read after the sample and after the next
      - FR-5
    * - format_unused_class
      - Class 0 with D 200 and N 8, FORMAT_D2 150 with FORMAT_N2 left at 0,
@@ -576,7 +593,8 @@ are reached by the tests named.
      - multipath_rising
    * - a SAMPLE_COUNT load in the completion cycle of a sample, and while an
        odd-count sample waits for its write slot
-     - count_load_complete, count_load_waiting, count_load_sweep
+     - count_load_complete, count_load_waiting, count_load_sweep,
+       count_load_fill
    * - a class with D set and N at 0, for pairing and for the ageing span
      - format_unused_class, format_unused_span
 
@@ -678,8 +696,8 @@ Design review coverage
    * - FR-5
      - count_wrap (wrap), reset_mid_burst, reset_mid_output and
        reset_mid_load (fill after reset), count_load_complete,
-       count_load_waiting and count_load_sweep (fill after a SAMPLE_COUNT
-       load), replica_length (length beyond the entries loaded)
+       count_load_waiting, count_load_sweep and count_load_fill (fill after a
+       SAMPLE_COUNT load), replica_length (length beyond the entries loaded)
    * - FR-6
      - enable_queued and enable_mid_burst
    * - FR-7

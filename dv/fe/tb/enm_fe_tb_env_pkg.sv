@@ -218,19 +218,28 @@ package enm_fe_tb_env_pkg;
     endfunction
 
     // A write whose access phase is a given number of cycles after a mark, in the same count
-    // from the end of reset.
+    // from the end of reset. A read may follow it back to back, with its access phase two
+    // cycles after that of the write.
     task automatic timed_write(string line, output bit ok);
       string word;
       string name;
       string action;
+      string then_action;
       longint offset;
       longint target;
       bit [31:0] addr;
       bit [31:0] data;
       bit [31:0] strb;
       int expect_error;
-      ok = $sscanf(line, "%s %s %d %s %h %h %h %d", word, name, offset, action, addr, data, strb,
-                   expect_error) == 8 && action == "w";
+      bit [31:0] read_addr;
+      bit [31:0] read_value;
+      bit [31:0] read_mask;
+      int read_error;
+      int fields;
+      fields = $sscanf(line, "%s %s %d %s %h %h %h %d %s %h %h %h %d", word, name, offset, action,
+                       addr, data, strb, expect_error, then_action, read_addr, read_value,
+                       read_mask, read_error);
+      ok = (fields == 8 || (fields == 13 && then_action == "r")) && action == "w";
       if (!ok) return;
       if (!marks.exists(name)) begin
         tb_error($sformatf("no mark %s for a timed write", name));
@@ -249,6 +258,12 @@ package enm_fe_tb_env_pkg;
             if (sys.cycle != target)
               tb_error($sformatf("write to 0x%03h had its access phase in cycle %0d, not %0d",
                                  addr[11:0], sys.cycle, target));
+            if (fields == 13) begin
+              read_check(read_addr[11:0], read_value, read_mask, read_error);
+              if (sys.cycle != target + 2)
+                tb_error($sformatf("read of 0x%03h had its access phase in cycle %0d, not %0d",
+                                   read_addr[11:0], sys.cycle, target + 2));
+            end
           end
           timed_pending--;
         end

@@ -109,10 +109,11 @@ class Scene:
         self.ops.append(("at", name, offset, fm.register_offset(register), value & fm.MASK32,
                          model_beat))
 
-    def count_load(self, offset, value):
+    def count_load(self, offset, value, fill_parity=None):
         """A SAMPLE_COUNT write with its access phase offset cycles after the last input beat,
-        which must complete a baseband sample and reach an empty FIFO and a free ddc."""
-        self.ops.append(("count_load", offset, value & fm.MASK32))
+        which must complete a baseband sample and reach an empty FIFO and a free ddc. Given the
+        count parity of that sample, FILL is read back to back behind the write."""
+        self.ops.append(("count_load", offset, value & fm.MASK32, fill_parity))
 
     def reset(self, cycles=8, access=None, early=False):
         """A reset, and an APB access across its end: its setup phase in the last reset cycle, or
@@ -455,13 +456,16 @@ def render(scene, outcome=None):
             deferred.append((position + model_beat, offset, value))
             deferred.sort(key=lambda item: item[0])
         elif kind == "count_load":
-            _, offset_cycles, value = op
+            _, offset_cycles, value, fill_parity = op
             if segment.model.enable:
                 raise SceneError("a count load while ENABLE is set")
             flush()
             lines.append("mark load")
             address = fm.REGISTERS["SAMPLE_COUNT"]
-            lines.append(f"at load {offset_cycles} w {address:03x} {value:08x} f 0")
+            line = f"at load {offset_cycles} w {address:03x} {value:08x} f 0"
+            if fill_parity is not None:
+                line += " r " + fill_after_load(offset_cycles + fm.LOAD_DELAY, fill_parity)
+            lines.append(line)
         elif kind == "reset":
             _, cycles, access, early = op
             entries.extend(collect(scene, segment, final=False))
@@ -492,6 +496,15 @@ def render(scene, outcome=None):
     lines[0:0] = [f"watchdog {watchdog}", "reset 8 0 000 00000000 ffffffff 0"]
     scene.cycles = total_cycles
     return lines, entries, counters, irq
+
+
+def fill_after_load(load, parity):
+    """The read of FILL in the cycle after a load acting load cycles after the marked beat, whose
+    sample has a count of the given parity. The interface specification has it read 0."""
+    fill = fm.fill_at(load + 1, [(1, parity)], load)
+    if fill != 0:
+        raise SceneError(f"the model reads FILL {fill} in the cycle after a load, not 0")
+    return f"{fm.REGISTERS['FILL']:03x} {fill:08x} {fm.MASK32:08x} 0"
 
 
 def check_trigger_write(offset):
@@ -1055,6 +1068,49 @@ def t_replica_enabled(scene):
     scene.write("SAMPLE_COUNT", 0x12345678)
     for name in ("REPLICA_ADDR", "REPLICA_COUNT", "REPLICA_LEN"):
         scene.read(name)
+    add_burst(scene, setup, scale=-1e-3)
+    finish(scene)
+    expect_syncs(scene, 1)
+
+
+ENABLED_ENTRY = 0x807F_807F
+
+
+def check_enabled_refusals(setup):
+    """The model against the interface specification ("Illegal writes"): with ENABLE set, a
+    REPLICA_DATA write is refused when any strobe is set and succeeds without one, and neither
+    REPLICA_ADDR nor REPLICA_COUNT moves."""
+    model = fm.FeModel()
+    model.configure(setup.chirp.replica(), CTRL=1)
+    before = model.read("REPLICA_ADDR"), model.read("REPLICA_COUNT")
+    for strobe in range(16):
+        if model.write("REPLICA_DATA", ENABLED_ENTRY, strobe) != (strobe == 0):
+            raise SceneError(f"the model answers a REPLICA_DATA write with strobes {strobe:04b} "
+                             "while enabled against the specification")
+        if (model.read("REPLICA_ADDR"), model.read("REPLICA_COUNT")) != before:
+            raise SceneError("the model moves REPLICA_ADDR or REPLICA_COUNT on a write while "
+                             "enabled")
+
+
+@test
+def t_replica_enabled_strobes(scene):
+    # REPLICA_DATA written with every strobe pattern while enabled, first with REPLICA_ADDR equal
+    # to REPLICA_COUNT, where a write taken would move both, then with REPLICA_ADDR inside the
+    # replica, where it would also change the burst's correlation
+    setup = make_setup(128, short_classes(128, 1))
+    check_enabled_refusals(setup)
+    configure(scene, setup)
+    for address in (None, 5):
+        if address is not None:
+            scene.write("CTRL", 0)
+            scene.write("REPLICA_ADDR", address)
+            scene.write("CTRL", 1)
+        for strobe in range(16):
+            scene.write("REPLICA_DATA", ENABLED_ENTRY, strobe)
+            scene.read("REPLICA_ADDR")
+            scene.read("REPLICA_COUNT")
+        scene.read("REPLICA_DATA")
+    lead_in(scene, setup)
     add_burst(scene, setup, scale=-1e-3)
     finish(scene)
     expect_syncs(scene, 1)
@@ -1769,6 +1825,28 @@ def t_count_load_sweep(scene):
             spaced_beats(scene, 3)
             aligned_beat(scene, 0)
             scene.count_load(load - fm.LOAD_DELAY, int(scene.rng.integers(1 << 31)) * 2 + parity)
+            read_count(scene)
+            spaced_beats(scene, 4)
+            read_count(scene)
+    finish(scene, quiet=100)
+
+
+@test
+def t_count_load_fill(scene):
+    # The loads of count_load_sweep, each with FILL read back to back behind the write, in the
+    # cycle after the load acts. A sample of the current numbering is in the ring first, so FILL
+    # reads 1 before the load.
+    taken = 1
+    for parity in (0, 1):
+        complete, accept = fm.sample_cycles(taken, parity)
+        for load in range(complete - 3, accept + 4):
+            scene.write("SAMPLE_COUNT", int(scene.rng.integers(1 << 31)) * 2 + (parity ^ 1))
+            spaced_beats(scene, 4)
+            read_count(scene)
+            spaced_beats(scene, 3)
+            aligned_beat(scene, 0)
+            scene.count_load(load - fm.LOAD_DELAY, int(scene.rng.integers(1 << 31)) * 2 + parity,
+                             parity)
             read_count(scene)
             spaced_beats(scene, 4)
             read_count(scene)
