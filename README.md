@@ -252,9 +252,9 @@ RTL of release 1.0.1 and give the same figures as on release 1.0.
 
 | Target | Result | Limit | Measured by |
 | --- | --- | --- | --- |
-| every m_bb beat, counter and interrupt cause equal to the bit-exact model, no burst lost, duplicated or reordered | equal in all 58 top-level tests (bursts at five Doppler scales, every format class, both layouts, multipath, noise, clicks, busy, cut, overrun, enable, replica, wrap, resets, an APB access across reset, registers, same-cycle counter and cause clears, STATUS, saturated and flat peaks, the correlator wait, random bursts) | equal | `make test` (`test-fe`) |
+| every m_bb beat, counter and interrupt cause equal to the bit-exact model, no burst lost, duplicated or reordered | equal in all 65 top-level tests (bursts at five Doppler scales, every format class, a class with N at 0, both layouts, multipath, noise, clicks, busy, cut, overrun, enable, replica, REPLICA_DATA strobes while enabled, wrap, SAMPLE_COUNT loads that meet a completing or waiting sample with FILL read in the cycle after, resets, an APB access across reset, registers, same-cycle counter and cause clears, STATUS, saturated and flat peaks, the correlator wait, random bursts) | equal | `make test` (`test-fe`) |
 | flat correlation peak (arrival and both neighbours equal after the normalizing shift) | fraction 0 in the model tests of flat peaks, and in `saturated_flat_pair` a header with a fraction of 0, a step of exactly 1 and every beat equal to the model (release 1.0 placed this peak half a sample early) | fraction 0 | `make test` (`test-fe-models`, `test-fe`) |
-| sync unit against the bit-exact model | every record, event and history count equal in 26 tests, among them a pairing that meets a full queue in the cycle the head is taken (`sync_full_take`, record queued) | equal | `make test` (`test-fe-sync`) |
+| sync unit against the bit-exact model | every record, event and history count equal in 28 tests, among them a pairing that meets a full queue in the cycle the head is taken (`sync_full_take`, record queued) and classes with N at 0 (`sync_unused_length`, `sync_unused_span`) | equal | `make test` (`test-fe-sync`) |
 | the ring's wait on the correlator while detection is active | 934 cycles at most over 6 waits with the longest replica (`corr_wait`), asserted in every top-level test | at most R + 636 cycles (1,660) | `make test` (`test-fe`) |
 | input rate with bursts being output, largest replica | a beat every 960 cycles over 45,976 beats, two bursts output, none dropped | 960 cycles, none dropped | `make test` (`target_cycles`) |
 | header after the input sample that completes the second chirp's cluster, m_bb ready | 1,713 cycles | 8,000 cycles | `make test` (`target_cycles`) |
@@ -367,6 +367,13 @@ figures by unit in its synthesis document.
   bound checker asserts that no burst names such an increment, and the combine
   engine's checker that no combine starts with one. The case is not simulated.
 
+- The top-level reference model decides every outcome when the decision
+  arrives, with the MAX_TX that the test last gave it. The block decides an
+  erased burst when the burst is resolved, which is earlier, so a MAX_TX write
+  between the two would be predicted wrongly. No top-level test writes MAX_TX
+  in that window; the test plan leaves it to the manager testbench's
+  `sbm_config_race`.
+
 ### Doppler front end
 
 - The timing target of FR-1 is met by a small margin: 99.20% of synced bursts
@@ -412,6 +419,15 @@ figures by unit in its synthesis document.
   replica.
 - The cut count of a burst whose stall ended while m_bb stayed ready part of
   the time is checked only within the specification's bounds.
+- A SAMPLE_COUNT write with some strobes clear takes its other bytes from the
+  count read in its access phase. When a sample completes in that cycle, the
+  count has moved on by one when the load acts, so the loaded value keeps the
+  bytes of the completed sample's count. The specification does not say which
+  count the unwritten bytes come from, and no test writes such a value in a
+  completion cycle.
+- The ring checker's assertions on the cycle after an acceptance or a load
+  (`a_newest_stable`, `a_fill_step`) fire falsely across a reset of exactly
+  one cycle. Every reset of the test suites lasts at least two cycles.
 
 ### Array beamformer
 
