@@ -53,7 +53,7 @@ Interfaces
      - Contents
    * - ``enm_fe_bb_if``
      - ddc, ring
-     - one baseband sample {Q, I} and its count, valid and ready
+     - one baseband sample {Q, I}, its count and stale flag, valid and ready
    * - ``enm_fe_ring_stat_if``
      - ring, readers
      - write pulse, newest count, fill
