@@ -220,6 +220,20 @@ package enm_fe_tb_env_pkg;
     // A write whose access phase is a given number of cycles after a mark, in the same count
     // from the end of reset. A read may follow it back to back, with its access phase two
     // cycles after that of the write.
+    function automatic int word_count(string line);
+      int count = 0;
+      bit in_word = 0;
+      for (int i = 0; i < line.len(); i++) begin
+        if (line[i] inside {8'h20, 8'h09, 8'h0a, 8'h0d}) begin
+          in_word = 0;
+        end else if (!in_word) begin
+          in_word = 1;
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
     task automatic timed_write(string line, output bit ok);
       string word;
       string name;
@@ -236,10 +250,18 @@ package enm_fe_tb_env_pkg;
       bit [31:0] read_mask;
       int read_error;
       int fields;
-      fields = $sscanf(line, "%s %s %d %s %h %h %h %d %s %h %h %h %d", word, name, offset, action,
-                       addr, data, strb, expect_error, then_action, read_addr, read_value,
-                       read_mask, read_error);
-      ok = (fields == 8 || (fields == 13 && then_action == "r")) && action == "w";
+      // The words are counted first, because $sscanf in Verilator returns -1 instead of the
+      // fields matched on a line that ends early.
+      fields = word_count(line);
+      if (fields == 13) begin
+        ok = $sscanf(line, "%s %s %d %s %h %h %h %d %s %h %h %h %d", word, name, offset, action,
+                     addr, data, strb, expect_error, then_action, read_addr, read_value,
+                     read_mask, read_error) == 13 && then_action == "r";
+      end else begin
+        ok = fields == 8 && $sscanf(line, "%s %s %d %s %h %h %h %d", word, name, offset, action,
+                                    addr, data, strb, expect_error) == 8;
+      end
+      ok = ok && action == "w";
       if (!ok) return;
       if (!marks.exists(name)) begin
         tb_error($sformatf("no mark %s for a timed write", name));
