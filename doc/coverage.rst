@@ -79,11 +79,9 @@ exclusion that matches no point, so that the list follows the RTL.
 Results
 -------
 
-The figures below were measured by ``make coverage-report`` with the 29 tests of
-``dv/tests/top.list``. Three tests (``harq_dup``, ``notice_lost`` and ``storm``)
-failed, in this build and in the simulator of the test target alike, so their
-data are not counted and ``make coverage`` fails until they pass or are listed
-as known issues.
+The figures below were measured by ``make coverage`` with the 63 tests of
+``dv/tests/top.list``, in the run of ``.ci/run`` on a clean clone on eight
+cores. Every test passed in this build.
 
 .. list-table:: Coverage by unit
    :header-rows: 1
@@ -99,9 +97,9 @@ as known issues.
      - 6
      - 100.0%
    * - control
-     - 130
+     - 135
      - 100.0%
-     - 56
+     - 58
      - 100.0%
    * - feedback
      - 194
@@ -134,9 +132,9 @@ as known issues.
      - 178
      - 100.0%
    * - total
-     - 1,874
+     - 1,879
      - 99.6%
-     - 803
+     - 805
      - 99.1%
 
 All 113 cover bins of the test plan's covergroups were hit. The lines and

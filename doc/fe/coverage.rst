@@ -74,12 +74,10 @@ reached.
 Results
 -------
 
-The figures below were measured on release 1.0.1 by ``make coverage-fe`` with
-the 58 tests of ``dv/fe/tests/top.list``, in the run of ``.ci/run`` on a clean
-clone on eight cores. Every test passed in this build, and no exclusion was
-noted as unused or covered. An earlier run on the shared machine ended after
-18 tests when its process was ended in error from another run, and its data
-merged with a run of the other 40 tests gave the same figures.
+The figures below were measured by ``make coverage-fe`` with the 65 tests of
+``dv/fe/tests/top.list``, in the run of ``.ci/run`` on a clean clone on eight
+cores. Every test passed in this build, and no exclusion was noted as unused
+or covered.
 
 .. list-table:: Coverage by unit
    :header-rows: 1
@@ -105,10 +103,10 @@ merged with a run of the other 40 tests gave the same figures.
      - 132
      - 98.5%
    * - ddc
-     - 176
+     - 183
      - 98.9%
-     - 64
-     - 98.4%
+     - 68
+     - 98.5%
    * - out
      - 97
      - 95.9%
@@ -130,16 +128,17 @@ merged with a run of the other 40 tests gave the same figures.
      - 410
      - 99.5%
    * - total
-     - 1,999
+     - 2,006
      - 99.1%
-     - 963
+     - 967
      - 99.1%
 
-All 19 cover points were hit. Seven are the port checker's (backpressure on
+All 20 cover points were hit. Seven are the port checker's (backpressure on
 ``m_bb``, a cut beat, a full burst, a reset during a burst, an APB access
 whose setup phase fell in reset, a ``pslverr`` answer and a rising ``irq``),
-five the unit checkers' (output stall and overrun in the ddc, a full record
-queue, BUSY and a full history in the sync unit), one the history checker's (a
+six the unit checkers' (output stall, overrun and a stale sample taken by the
+ring in the ddc, a full record queue, BUSY and a full history in the sync
+unit), one the history checker's (a
 pairing across the count's wrap) and five the record checker's (a BUSY drop, a
 queued record dropped, a record dropped at its first check, a cut burst and a
 full burst) and one the wait checker's (a wait of the ring on the correlator

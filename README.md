@@ -275,7 +275,7 @@ RTL of release 1.0.1 and give the same figures as on release 1.0.
 | netlist equivalence | RTL equal to the synthesized netlist (1,310 points, 5 macros compared at their pins), and each of the seven routed units equal to its synthesized module | equal, no undecided proof | `make pnr-fe` (`pnr-equiv-fe`) |
 | gate-level test of the synthesized netlist from x | `burst_a0` passes, 648 beats equal to the model, every control output known in all 1,796,942 cycles after reset; a netlist with an x held on `irq` fails the check | pass, every control output known after reset | `make pnr-fe` (`gls-fe`) |
 | mutants of the front end | 25 of 30 killed by their tests, 3 proved equivalent (F05 and F22 with eqy, F13 with eqy on the resampler and a SymbiYosys miter of the output unit), 2 waived (F07, F09) | every row killed or proved equivalent, at most two waived | `make mutants-fe-ci`, `make mutants-fe-equiv` |
-| line and branch coverage of the front end RTL | 99.1% lines, 99.1% branches, 19 of 19 cover points, over all 58 tests | 90% | `make coverage-fe` |
+| line and branch coverage of the front end RTL | 99.1% lines, 99.1% branches, 20 of 20 cover points, over all 65 tests | 90% | `make coverage-fe` |
 
 Layout of the front end's units, from the steps of `make pnr-fe` (slacks in ns):
 
